@@ -1,0 +1,275 @@
+Microarchitecture
+=================
+
+The block is a 12-stage correction pipeline with estimation running beside it.
+``tic_coef`` sits at the head of the pipeline and owns the window counter and the
+coefficient banks. ``tic_ingest`` and ``tic_diff`` form the datapath.
+``tic_stats`` and ``tic_qual`` watch the corrected output, and ``tic_loop``
+turns each eligible window's statistics into new coefficients. ``tic_regs`` is
+the APB4 register file. Every unit runs on ``i_clk`` with the synchronous
+active-low reset, and there is no RAM, clock gate or clock crossing.
+
+.. code-block:: text
+
+             +-----------+  z, ovr, tag    +----------+  y, ovr, tag     o_data
+   i_data -->| tic_ingest|---------------->| tic_diff |-----------------> o_ovr
+   i_ovr     +-----------+                 +----------+        |         o_valid
+                 ^ tag, offset, gain           ^ skew          | y, tag
+             +-----------+  shadow writes  +-----------+ snapshot +-----------+
+             | tic_coef  |<----------------| tic_loop  |<---------| tic_stats |
+             +-----------+                 +-----------+          +-----------+
+                 ^ fg, apply, mode             ^ verdict     accept ^  | blocks
+             +-----------+                 +-----------+------------+  |
+   APB4 <--->| tic_regs  |<--------------->| tic_qual  |<---------------+
+   o_irq <---+-----------+                 +-----------+
+
+Datapath arithmetic
+-------------------
+
+All arithmetic is two's complement. ``floor`` is the arithmetic right shift, so
+a rounding step adds half an LSB and then shifts. Saturation clamps to the
+stated range and raises the lane's saturation flag.
+
+For the word presented in cycle ``t``, let ``x`` be a lane's sample, forced to
+zero when ``i_valid`` is low or ``i_rst_n`` is low, and let ``off``, ``G`` and
+``Δt`` be its channel's coefficients from the set that corrects the word (zero
+for a bypass word). Then
+
+.. code-block:: text
+
+   v  = x * 2^6 - off                                    exact, DATA_W + 7 bits
+   z  = satZ( floor((v * (2^18 + G) + 2^(SH-1)) / 2^SH) )  SH = DATA_W + 6
+   d  = floor( (sum_{k=1..K} h_k * (z[n+k] - z[n-k]) + 2^13) / 2^14 )
+   y  = sat16( floor((z * 2^16 - Δt * d + 2^17) / 2^18) )
+
+``satZ`` clamps to [-2^17, 2^17 - 1], so ``z`` is the 16-bit output scale with
+two fraction bits. ``K = (DIFF_TAPS - 1) / 2`` and ``h_k`` are the integer
+coefficients of ``tic_diff_coef_pkg`` (14 fraction bits). ``z[n±k]`` are the
+neighbouring samples of the interleaved stream, each corrected with its own
+word's set, and taken from the previous and next word slots where ``n±k`` leaves
+the word. A slot whose word was invalid contributes its zero samples after
+correction, like any other word. ``sat16`` clamps to [-32768, 32767]. A lane's
+output saturation flag is set when either ``satZ`` or ``sat16`` clamped.
+
+With ``off = G = Δt = 0`` the result is exactly ``x * 2^(16 - DATA_W)``, which
+is the bypass output. With fixed coefficients and no saturation, the rounding
+of ``z`` (1/8 LSB), the rounding of ``d`` scaled by ``|Δt| <= 0.05`` and the
+final rounding keep ``y`` within 1 LSB of the same expression evaluated in
+double precision with the same ``h_k``.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unit
+     - Work
+   * - 1
+     - ``tic_ingest``
+     - input register, zero invalid words, tag from ``tic_coef``
+   * - 2
+     - ``tic_ingest``
+     - offset subtract
+   * - 3
+     - ``tic_ingest``
+     - gain multiply
+   * - 4
+     - ``tic_ingest``
+     - gain add, round, saturate to ``z``
+   * - 5
+     - ``tic_diff``
+     - lookahead word
+   * - 6
+     - ``tic_diff``
+     - pre-subtract ``z[n+k] - z[n-k]``
+   * - 7, 8
+     - ``tic_diff``
+     - constant multiplies as one carry-save tree, one carry-propagate add,
+       round ``d``
+   * - 9
+     - ``tic_diff``
+     - skew multiply
+   * - 10
+     - ``tic_diff``
+     - subtract and round
+   * - 11
+     - ``tic_diff``
+     - saturate
+   * - 12
+     - ``tic_diff``
+     - output register
+
+Every word travels with a tag (``word_tag_t``): valid, window start, bypass,
+apply (an override took effect at this window start) and tracking (the mode was
+tracking in the cycle the word entered). The tag's valid bits are reset, the
+data registers are not. The stage count does not depend on a parameter or a
+mode. Each stage that applies a coefficient (offset, gain, skew) keeps its own
+copy of that coefficient for every channel and loads it from the active bank
+when a word with the window-start flag reaches that stage. The bypass bit of a
+word selects zero in each stage instead of the copy.
+
+Window counter and banks
+------------------------
+
+``tic_coef`` counts every clock cycle. Its count is zero in the first cycle of a
+window, and the word presented in that cycle gets the window-start flag. The
+count returns to zero after ``2^(WIN_LOG2 + log2(NUM_CH) - 4)`` cycles, where
+``WIN_LOG2`` was sampled in the window's first cycle. The count is reset to
+zero, so the first cycle after reset starts a window.
+
+The banks hold, per channel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Contents
+     - Width (offset, gain, skew)
+   * - foreground
+     - firmware values, in ``tic_regs``
+     - 14, 16, 13
+   * - loop state
+     - committed loop values with 10 extra fraction bits
+     - 24, 26, 23
+   * - shadow
+     - the next loop result, written by ``tic_loop``
+     - 24, 26, 23
+   * - active
+     - values applied to the stream
+     - 14, 16, 13
+
+The active value of a loop result is ``floor((state + 2^9) / 2^10)``. An
+override sets the loop state to the foreground value times 2^10. The swap
+rules of :doc:`interface` decide which of these, if any, takes effect in a
+window's first cycle. ``tic_coef`` records the loop enables when ``tic_loop``
+starts its engine and marks the result cancelled if any recorded enable is
+cleared, or the mode leaves tracking, before the swap.
+
+Statistics
+----------
+
+``tic_stats`` works on ``s``, the output rounded to 13 bits:
+``s = min(floor((y + 4) / 8), 4095)``. A word slot ``w`` of a window counts from
+0 at the window's first word. For every accepted word and every lane ``l``, with
+channel ``c = l mod NUM_CH``:
+
+.. code-block:: text
+
+   S1_c += s_l
+   A_c  += s_l   if floor((16 w + l) / NUM_CH) is even, else  -s_l
+   S2_c += s_l * s_l
+   X_c  += s_l * s_(l+1)       lane 15 pairs with lane 0 of the next word slot
+   cnt  += 1
+
+The sums are first made per block. A block is ``2^(8 + log2(NUM_CH) - 4)``
+consecutive word slots (64, 128 or 256), aligned to the window, so a block
+holds 256 samples per channel when every word is accepted. Block sums are 21
+bits (S1, A) and 34 bits (S2, X) and cannot overflow.
+
+When a block ends, its sums are handed to ``tic_qual`` and held for one block.
+``tic_qual`` returns a pass or fail within 48 cycles. A block is added to its
+window's sums once the verdict of the block after it is known, and only if the
+block before it, the block itself and the block after it all passed. The first
+block after reset has no block before it and is never added. Window sums are 48
+bits. S1 and A cannot overflow. S2 and X saturate at -2^47 and 2^47 - 1, and a
+saturation sets the window's SAT flag and raises a statistics-saturation event.
+
+The snapshot of window ``W`` is taken when the decision on its last block is
+made, that is once the first block of window ``W + 1`` has been judged. It holds
+the four sums per channel, the accepted word count of the added blocks, the
+count of invalid-gated word slots of the window, the window's own ``WIN_LOG2``,
+its SAT flag, whether any word slot of the window had the bypass flag, and the
+apply and tracking flags of the first word of window ``W + 1``. The window sums
+then restart from zero with no block lost. WIN_COUNT increments with every
+snapshot.
+
+Qualifier
+---------
+
+``tic_qual`` gates words, judges blocks and judges windows.
+
+A word slot is accepted if it and the slots before and after it are valid and
+carry no overrange flag. It is invalid-gated if it is not accepted and any of
+the three is invalid. Because whole words are gated, every channel keeps the
+same sample count.
+
+A block is judged from its sums, with ``nb = cnt * 16 / NUM_CH`` the accepted
+samples per channel, ``PB`` the sum of S2 over channels, ``M2`` the sum of
+S1 squared, ``A2`` the sum of A squared and ``XB`` the sum of X:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Fails when
+   * - empty
+     - ``cnt = 0``
+   * - overrange
+     - any valid word slot of the block carried an overrange flag
+   * - silence
+     - ``PB < POW_MIN * nb * NUM_CH``
+   * - DC-class tone, ``k fs / NUM_CH``
+     - ``M2 * 2^16 > TONE_TH * nb * PB``
+   * - alternating tone, odd ``k fs / (2 NUM_CH)``
+     - ``A2 * 2^16 > TONE_TH * nb * PB``
+   * - near DC
+     - ``XB * 2^16 > RHO_DC_TH * PB``
+   * - near fs/2
+     - ``-XB * 2^16 > RHO_NYQ_TH * PB``
+
+A tone at ``k fs / NUM_CH`` is constant within every sub-ADC and one at an odd
+multiple of ``fs / (2 NUM_CH)`` alternates, so each falls on its own images and
+must be masked before any estimate is made. Near DC or fs/2 the channel means
+rotate slowly, which drags the offset loop as well as hiding skew, so every
+blind block is excluded from every sum. A block with any overrange is excluded
+whole, because dropping only the clipped words would remove one channel's peaks
+and bias its mean. The two correlation thresholds differ because the
+differentiator is an odd-length antisymmetric FIR whose gain falls to zero at
+fs/2, so a tone above 0.40 fs would pull the skew loop, while a tone at 0.02 fs
+(correlation 0.992) must pass.
+
+Reset defaults and their reasons:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Threshold
+     - Default
+     - Reason
+   * - POW_MIN
+     - 64
+     - an rms of 8 ``s`` units, about 52 dB below full scale, is silence
+   * - TONE_TH
+     - 0.30
+     - a cold start at ``DATA_W`` 10 with ±64 LSB offsets and noise at a quarter
+       of full scale reaches 0.20, a block that is 80% blind tone reaches 0.6
+   * - RHO_DC_TH
+     - 0.995
+     - passes 0.02 fs (0.992), stops below about 0.016 fs
+   * - RHO_NYQ_TH
+     - 0.85
+     - passes 0.40 fs (-0.809), stops above about 0.415 fs
+   * - GATE_MAX
+     - 128/256
+     - one invalid word in ten gates three slots in ten
+   * - MIN_FILL
+     - 16/256
+     - pulsed traffic with 20% duty keeps about half its blocks
+
+The blind bands follow from these tests at the default build. A tone within
+0.002 fs of ``k fs / 16`` can trip the tone tests or slow the skew estimate,
+so convergence tests draw their tone frequencies outside those bands.
+
+Loops
+-----
+
+``tic_loop`` is described in :doc:`loop`. It starts when a window is judged
+eligible and writes its result into the shadow bank within 512 cycles.
+
+Differentiator
+--------------
+
+The coefficient design and its band error per length are in
+:doc:`differentiator`.

@@ -1,0 +1,10 @@
+rtl/tic_pkg.sv
+rtl/tic_diff_coef_pkg.sv
+rtl/tic_coef.sv
+rtl/tic_ingest.sv
+rtl/tic_diff.sv
+rtl/tic_stats.sv
+rtl/tic_qual.sv
+rtl/tic_loop.sv
+rtl/tic_regs.sv
+rtl/tic_top.sv

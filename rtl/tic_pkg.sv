@@ -1,0 +1,186 @@
+package tic_pkg;
+
+  // stream format
+  localparam int LANES = 16;
+  localparam int LANE_W = 4;
+  localparam int OUT_W = 16;
+  localparam int LATENCY = 12;
+  localparam int INGEST_STAGES = 4;
+  localparam int DIFF_STAGES = LATENCY - INGEST_STAGES;
+
+  // corrected sample before the skew term, two fraction bits below the output lsb
+  localparam int Z_W = 18;
+  localparam int Z_FRAC = 2;
+
+  // differentiator coefficients
+  localparam int H_FRAC = 14;
+  localparam int MAX_HALF_TAPS = 11;
+
+  // coefficient formats
+  localparam int OFF_W = 14;
+  localparam int GAIN_W = 16;
+  localparam int SKEW_W = 13;
+  localparam int OFF_FRAC = 6;
+  localparam int GAIN_FRAC = 18;
+  localparam int SKEW_FRAC = 16;
+  localparam int OFF_CLAMP = 4096;
+  localparam int GAIN_CLAMP = 15729;
+  localparam int SKEW_CLAMP = 1638;
+
+  // loop state keeps extra fraction bits below the active lsb
+  localparam int STATE_FRAC = 10;
+  localparam int OFF_STATE_W = OFF_W + STATE_FRAC;
+  localparam int GAIN_STATE_W = GAIN_W + STATE_FRAC;
+  localparam int SKEW_STATE_W = SKEW_W + STATE_FRAC;
+
+  // statistics
+  localparam int S_W = 13;
+  localparam int ACC_W = 48;
+  localparam int BLOCK_LOG2 = 8;
+  localparam int WIN_LOG2_W = 5;
+  localparam int WIN_LOG2_MIN = 12;
+  localparam int WIN_LOG2_MAX = 24;
+  localparam int WIN_LOG2_RESET = 12;
+  localparam int WORD_CNT_W = 26;
+
+  // block sums over 2^BLOCK_LOG2 samples of one channel
+  localparam int BLK_S1_W = S_W + BLOCK_LOG2;
+  localparam int BLK_S2_W = 2 * S_W + BLOCK_LOG2;
+  localparam int BLK_CNT_W = 9;
+
+  // loop engine
+  localparam int LOOP_CYCLES_MAX = 512;
+
+  typedef enum logic [1:0] {
+    MODE_BYPASS   = 2'd0,
+    MODE_FROZEN   = 2'd1,
+    MODE_TRACKING = 2'd2
+  } mode_e;
+
+  // per-loop enables
+  localparam int EN_OFF = 0;
+  localparam int EN_GAIN = 1;
+  localparam int EN_SKEW = 2;
+
+  // flags that travel with every word from the pipeline head
+  typedef struct packed {
+    logic valid;
+    logic wstart;
+    logic bypass;
+    logic apply;
+    logic tracking;
+  } word_tag_t;
+
+  typedef struct packed {
+    logic [3:0] ko;
+    logic [3:0] kg;
+    logic [3:0] ks;
+    logic [4:0] kl;
+    logic [15:0] conv_off;
+    logic [15:0] conv_gain;
+    logic [15:0] conv_skew;
+    logic [7:0] conv_windows;
+  } loop_cfg_t;
+
+  typedef struct packed {
+    logic [23:0] pow_min;
+    logic [15:0] tone_th;
+    logic [15:0] rho_dc_th;
+    logic [15:0] rho_nyq_th;
+    logic [7:0] gate_max;
+    logic [7:0] min_fill;
+  } qual_cfg_t;
+
+  // block verdict reasons
+  localparam int BR_EMPTY = 0;
+  localparam int BR_OVR = 1;
+  localparam int BR_SILENCE = 2;
+  localparam int BR_TONE_DC = 3;
+  localparam int BR_TONE_ALT = 4;
+  localparam int BR_RHO_DC = 5;
+  localparam int BR_RHO_NYQ = 6;
+  localparam int BR_W = 7;
+
+  // window verdict reasons
+  localparam int WR_FILL = 0;
+  localparam int WR_GATE = 1;
+  localparam int WR_SAT = 2;
+  localparam int WR_BYPASS = 3;
+  localparam int WR_NOT_TRACKING = 4;
+  localparam int WR_APPLY = 5;
+  localparam int WR_W = 6;
+
+  // reset values
+  localparam logic [3:0] KO_RESET = 4'd2;
+  localparam logic [3:0] KG_RESET = 4'd2;
+  localparam logic [3:0] KS_RESET = 4'd2;
+  localparam logic [4:0] KL_RESET = 5'd0;
+  localparam logic [15:0] CONV_OFF_RESET = 16'd512;
+  localparam logic [15:0] CONV_GAIN_RESET = 16'd1024;
+  localparam logic [15:0] CONV_SKEW_RESET = 16'd256;
+  localparam logic [7:0] CONV_WINDOWS_RESET = 8'd8;
+  localparam logic [23:0] POW_MIN_RESET = 24'd64;
+  localparam logic [15:0] TONE_TH_RESET = 16'd19661;
+  localparam logic [15:0] RHO_DC_TH_RESET = 16'd65208;
+  localparam logic [15:0] RHO_NYQ_TH_RESET = 16'd55706;
+  localparam logic [7:0] GATE_MAX_RESET = 8'd128;
+  localparam logic [7:0] MIN_FILL_RESET = 8'd16;
+
+  // register map, byte addresses
+  localparam int APB_ADDR_W = 12;
+  localparam logic [31:0] BLOCK_ID = 32'h5449_4143;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
+
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_VERSION = 12'h004;
+  localparam logic [11:0] REG_CONFIG = 12'h008;
+  localparam logic [11:0] REG_CTRL = 12'h010;
+  localparam logic [11:0] REG_APPLY = 12'h014;
+  localparam logic [11:0] REG_WINDOW = 12'h018;
+  localparam logic [11:0] REG_STEP = 12'h020;
+  localparam logic [11:0] REG_CONV_OFF = 12'h024;
+  localparam logic [11:0] REG_CONV_GAIN = 12'h028;
+  localparam logic [11:0] REG_CONV_SKEW = 12'h02C;
+  localparam logic [11:0] REG_CONV_WIN = 12'h030;
+  localparam logic [11:0] REG_POW_MIN = 12'h040;
+  localparam logic [11:0] REG_TONE_TH = 12'h044;
+  localparam logic [11:0] REG_RHO_DC_TH = 12'h048;
+  localparam logic [11:0] REG_RHO_NYQ_TH = 12'h04C;
+  localparam logic [11:0] REG_GATE_MAX = 12'h050;
+  localparam logic [11:0] REG_MIN_FILL = 12'h054;
+  localparam logic [11:0] REG_FG_OFF = 12'h100;
+  localparam logic [11:0] REG_FG_GAIN = 12'h140;
+  localparam logic [11:0] REG_FG_SKEW = 12'h180;
+  localparam logic [11:0] REG_ACT_OFF = 12'h200;
+  localparam logic [11:0] REG_ACT_GAIN = 12'h240;
+  localparam logic [11:0] REG_ACT_SKEW = 12'h280;
+  localparam logic [11:0] REG_EPOCH = 12'h2C0;
+  localparam logic [11:0] REG_WIN_COUNT = 12'h2C4;
+  localparam logic [11:0] REG_SNAP = 12'h400;
+  localparam logic [11:0] REG_SNAP_CNT = 12'h600;
+  localparam logic [11:0] REG_SNAP_INFO = 12'h604;
+  localparam logic [11:0] REG_SNAP_GATED = 12'h608;
+  localparam logic [11:0] REG_STATUS = 12'h700;
+  localparam logic [11:0] REG_STICKY_OVR = 12'h704;
+  localparam logic [11:0] REG_STICKY_OSAT = 12'h708;
+  localparam logic [11:0] REG_STICKY_MISC = 12'h70C;
+  localparam logic [11:0] REG_IRQ_EN = 12'h710;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h714;
+
+  // per-channel snapshot record, eight words
+  localparam int SNAP_STRIDE = 32;
+
+  // sticky misc bits
+  localparam int SM_ACC_SAT = 0;
+  localparam int SM_CLAMP_OFF = 1;
+  localparam int SM_CLAMP_GAIN = 2;
+  localparam int SM_CLAMP_SKEW = 3;
+  localparam int SM_FREEZE = 4;
+
+  // interrupt bits
+  localparam int IRQ_CONVERGED = 0;
+  localparam int IRQ_SATURATION = 1;
+  localparam int IRQ_FREEZE = 2;
+  localparam int IRQ_W = 3;
+
+endpackage
