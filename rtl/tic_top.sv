@@ -188,7 +188,7 @@ module tic_top
   // stream outputs, held low while in reset
   assign o_valid = y_tag.valid & i_rst_n;
   assign o_data  = y;
-  assign o_ovr   = y_ovr;
+  assign o_ovr   = y_ovr & {LANES{i_rst_n}};
 
   tic_qual #(
     .NUM_CH(NUM_CH)
@@ -261,7 +261,8 @@ module tic_top
   );
 
   tic_loop #(
-    .NUM_CH(NUM_CH)
+    .NUM_CH(NUM_CH),
+    .DATA_W(DATA_W)
   ) u_loop (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),

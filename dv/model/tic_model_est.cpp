@@ -1,0 +1,491 @@
+#include "tic_model_est.h"
+
+namespace tic {
+
+namespace {
+
+int log2_of(int v) {
+  int r = 0;
+  while ((1 << r) < v) ++r;
+  return r;
+}
+
+constexpr int64_t kAccMax = (int64_t{1} << 47) - 1;
+constexpr int64_t kAccMin = -(int64_t{1} << 47);
+
+int64_t sat_add(int64_t a, int64_t b, bool& sat) {
+  const int64_t r = a + b;
+  if (r > kAccMax) {
+    sat = true;
+    return kAccMax;
+  }
+  if (r < kAccMin) {
+    sat = true;
+    return kAccMin;
+  }
+  return r;
+}
+
+}  // namespace
+
+// head
+
+HeadModel::HeadModel(int num_ch) : ch_log2_(log2_of(num_ch)) {}
+
+void HeadModel::reset() {
+  count_ = 0;
+  length_ = 0;
+  win_log2_ = 0;
+  window_ = 0;
+  started_ = false;
+  apply_pending_ = false;
+}
+
+HeadTag HeadModel::step(bool valid, unsigned mode, unsigned win_log2_reg) {
+  HeadTag tag;
+  if (count_ == 0) {
+    tag.wstart = true;
+    win_log2_ = win_log2_reg;
+    length_ = uint64_t{1} << (win_log2_ + ch_log2_ - 4);
+    if (started_) ++window_;
+    started_ = true;
+    tag.apply = apply_pending_;
+    apply_pending_ = false;
+  }
+  tag.valid = valid;
+  tag.bypass = mode == 0;
+  tag.tracking = mode == 2;
+  tag.win_log2 = win_log2_;
+  tag.window = window_;
+  count_ = (count_ + 1) % length_;
+  return tag;
+}
+
+// statistics and qualifier
+
+StatsModel::StatsModel(int num_ch) : num_ch_(num_ch), ch_log2_(log2_of(num_ch)) {}
+
+void StatsModel::reset() {
+  const QualCfg keep = qual;
+  *this = StatsModel(num_ch_);
+  qual = keep;
+}
+
+int StatsModel::s_of(int16_t y) {
+  const int s = (static_cast<int>(y) + 4) >> 3;
+  return s > 4095 ? 4095 : s;
+}
+
+unsigned StatsModel::judge_block(const Sums& sums, uint32_t cnt, bool ovr) const {
+  using i128 = __int128;
+  unsigned reasons = 0;
+  const i128 nb = static_cast<i128>(cnt) << (4 - ch_log2_);
+  i128 pb = 0;
+  i128 m2 = 0;
+  i128 a2 = 0;
+  i128 xb = 0;
+  for (int c = 0; c < num_ch_; ++c) {
+    pb += sums.s2[c];
+    m2 += static_cast<i128>(sums.s1[c]) * sums.s1[c];
+    a2 += static_cast<i128>(sums.alt[c]) * sums.alt[c];
+    xb += sums.x[c];
+  }
+  if (cnt == 0) reasons |= est::kBrEmpty;
+  if (ovr) reasons |= est::kBrOvr;
+  if (pb < static_cast<i128>(qual.pow_min) * nb * num_ch_) reasons |= est::kBrSilence;
+  if (m2 * 65536 > static_cast<i128>(qual.tone_th) * nb * pb) reasons |= est::kBrToneDc;
+  if (a2 * 65536 > static_cast<i128>(qual.tone_th) * nb * pb) reasons |= est::kBrToneAlt;
+  if (xb * 65536 > static_cast<i128>(qual.rho_dc_th) * pb) reasons |= est::kBrRhoDc;
+  if (-xb * 65536 > static_cast<i128>(qual.rho_nyq_th) * pb) reasons |= est::kBrRhoNyq;
+  return reasons;
+}
+
+unsigned StatsModel::judge_window(const Snapshot& snap) const {
+  const uint64_t words = uint64_t{1} << (snap.win_log2 + ch_log2_ - 4);
+  unsigned reasons = 0;
+  if (uint64_t{snap.cnt} * 256 < uint64_t{qual.min_fill} * words) reasons |= est::kWrFill;
+  if (uint64_t{snap.gated} * 256 > uint64_t{qual.gate_max} * words) reasons |= est::kWrGate;
+  if (snap.sat) reasons |= est::kWrSat;
+  if (snap.bypass) reasons |= est::kWrBypass;
+  if (!snap.tracking) reasons |= est::kWrNotTracking;
+  if (snap.apply) reasons |= est::kWrApply;
+  return reasons;
+}
+
+void StatsModel::push(const EstWord& word, unsigned win_log2) {
+  if (word.wstart) pending_win_log2_ = win_log2;
+  if (have_cur_) process(prev_, cur_, word);
+  if (have_cur_) prev_ = cur_;
+  cur_ = word;
+  if (word.wstart) cur_win_log2_ = pending_win_log2_;
+  have_cur_ = true;
+}
+
+void StatsModel::process(const EstWord& prev, const EstWord& cur, const EstWord& next) {
+  if (cur.wstart) {
+    if (in_window_) {
+      // the window just ended waits for the verdict on its last block
+      closing_ = win_;
+      closing_.apply = cur.apply;
+      closing_.tracking = cur.tracking;
+      closing_blk_reasons_ = win_blk_reasons_;
+      closing_window_ = window_;
+      closing_open_ = true;
+      ++window_;
+    }
+    in_window_ = true;
+    slot_ = 0;
+    win_ = Snapshot();
+    win_.win_log2 = cur_win_log2_;
+    win_blk_reasons_ = 0;
+  }
+  if (!in_window_) return;
+
+  const bool prev_ovr = prev.valid && prev.ovr != 0;
+  const bool cur_ovr = cur.valid && cur.ovr != 0;
+  const bool next_ovr = next.valid && next.ovr != 0;
+  const bool all_valid = prev.valid && cur.valid && next.valid;
+  const bool accept = all_valid && !prev_ovr && !cur_ovr && !next_ovr;
+  if (!accept && !all_valid) ++win_.gated;
+  if (cur.bypass) win_.bypass = true;
+  if (cur_ovr) blk_ovr_ = true;
+
+  if (accept) {
+    ++blk_cnt_;
+    for (int lane = 0; lane < est::kLanes; ++lane) {
+      const int c = lane & (num_ch_ - 1);
+      const int64_t s = s_of(cur.data[lane]);
+      const int64_t s_next = lane < est::kLanes - 1 ? s_of(cur.data[lane + 1]) : s_of(next.data[0]);
+      const uint64_t sample = 16 * slot_ + lane;
+      blk_.s1[c] += s;
+      blk_.alt[c] += ((sample >> ch_log2_) & 1) ? -s : s;
+      blk_.s2[c] += s * s;
+      blk_.x[c] += s * s_next;
+    }
+  }
+
+  const uint64_t block_slots = uint64_t{16} << ch_log2_;
+  const bool block_end = next.wstart || (slot_ + 1) % block_slots == 0;
+  ++slot_;
+  if (block_end) close_block();
+}
+
+void StatsModel::close_block() {
+  BlockVerdict b;
+  b.index = blk_index_++;
+  b.window = window_;
+  b.sums = blk_;
+  b.cnt = blk_cnt_;
+  b.ovr = blk_ovr_;
+  b.reasons = judge_block(blk_, blk_cnt_, blk_ovr_);
+  b.pass = b.reasons == 0;
+  blocks.push_back(b);
+  win_blk_reasons_ |= b.reasons;
+  blk_ = Sums();
+  blk_cnt_ = 0;
+  blk_ovr_ = false;
+
+  if (have_held_) {
+    if (have_before_ && before_pass_ && held_.pass && b.pass) add_block(held_);
+    if (held_.window != b.window && closing_open_) {
+      WindowVerdict v;
+      v.window = closing_window_;
+      v.snap = closing_;
+      v.snap.sums = acc_.sums;
+      v.snap.cnt = acc_.cnt;
+      v.snap.sat = acc_.sat;
+      v.blk_reasons = closing_blk_reasons_;
+      v.win_reasons = judge_window(v.snap);
+      v.eligible = v.win_reasons == 0;
+      v.freeze = v.snap.tracking && (v.win_reasons & (est::kWrFill | est::kWrGate | est::kWrSat)) != 0;
+      windows.push_back(v);
+      ++snapshots_;
+      acc_ = Snapshot();
+      closing_open_ = false;
+    }
+    before_pass_ = held_.pass;
+    have_before_ = true;
+  }
+  held_ = b;
+  have_held_ = true;
+}
+
+void StatsModel::add_block(const BlockVerdict& b) {
+  for (int c = 0; c < num_ch_; ++c) {
+    acc_.sums.s1[c] += b.sums.s1[c];
+    acc_.sums.alt[c] += b.sums.alt[c];
+    bool sat = false;
+    acc_.sums.s2[c] = sat_add(acc_.sums.s2[c], b.sums.s2[c], sat);
+    acc_.sums.x[c] = sat_add(acc_.sums.x[c], b.sums.x[c], sat);
+    if (sat) {
+      acc_.sat = true;
+      acc_sat_seen_ = true;
+    }
+  }
+  acc_.cnt += b.cnt;
+}
+
+}  // namespace tic
+
+// loop engine
+
+namespace tic {
+
+namespace {
+
+using i128 = __int128;
+
+i128 sh(i128 x, int k) { return k >= 0 ? (x >> k) : x * (static_cast<i128>(1) << -k); }
+
+i128 rnd(i128 x, int k) {
+  return k > 0 ? ((x + (static_cast<i128>(1) << (k - 1))) >> k) : sh(x, k);
+}
+
+i128 sat(i128 x, int w) {
+  const i128 hi = (static_cast<i128>(1) << (w - 1)) - 1;
+  const i128 lo = -(static_cast<i128>(1) << (w - 1));
+  return x > hi ? hi : (x < lo ? lo : x);
+}
+
+// leading one of a positive value
+int lead(i128 x) {
+  int r = -1;
+  while (x > 0) {
+    x >>= 1;
+    ++r;
+  }
+  return r;
+}
+
+i128 norm(i128 x) { return sh(x, lead(x) - 23); }
+
+i128 clamp_abs(i128 x, i128 lim) { return x > lim ? lim : (x < -lim ? -lim : x); }
+
+i128 abs128(i128 x) { return x < 0 ? -x : x; }
+
+}  // namespace
+
+LoopModel::LoopModel(int num_ch, int data_w)
+    : num_ch_(num_ch), ch_log2_(log2_of(num_ch)), data_w_(data_w) {}
+
+void LoopModel::reset() {
+  quiet_count_ = 0;
+  converged_ = false;
+}
+
+int64_t LoopModel::rec(int64_t n) { return ((int64_t{1} << 47) - 1) / n; }
+
+LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCfg& cfg,
+                       unsigned enables) {
+  const int nc = num_ch_;
+  const int lc = ch_log2_;
+  LoopRun r;
+  LoopTrace& t = r.trace;
+
+  // window scalars
+  const i128 n = static_cast<i128>(snap.cnt) << (4 - lc);
+  t.n = static_cast<int64_t>(n);
+  t.void_window = n == 0;
+  i128 w2 = 0;
+  for (int c = 0; c < nc; ++c) w2 |= snap.sums.s2[c] > 0 ? snap.sums.s2[c] : 0;
+  const int l = w2 > 0 ? lead(w2) : 0;
+
+  i128 f[est::kMaxCh] = {};
+  i128 e[est::kMaxCh] = {};
+  i128 a[est::kMaxCh] = {};
+
+  if (!t.void_window) {
+    const int en = lead(n);
+    const i128 rn = rec(static_cast<int64_t>(norm(n)));
+    const int span = l + 1 - en;
+    const int em = (span + 1) >> 1;
+    const int p = 2 * em - span;
+    const int sa = en + em - 23;
+    const int sb = l - 23;
+    t.em = em;
+    t.p = p;
+    t.rn = static_cast<int64_t>(rn);
+
+    // channel statistics
+    i128 m[est::kMaxCh];
+    i128 pc[est::kMaxCh];
+    i128 cc[est::kMaxCh];
+    i128 q[est::kMaxCh];
+    i128 xc[est::kMaxCh];
+    for (int c = 0; c < nc; ++c) {
+      const i128 s1m = sat(sh(snap.sums.s1[c], sa), 25);
+      m[c] = sat(rnd(s1m * rn, 23), 25);
+      const i128 s2m = sh(snap.sums.s2[c] > 0 ? snap.sums.s2[c] : 0, sb);
+      const i128 xm = sat(sh(snap.sums.x[c], sb), 25);
+      q[c] = sh(s2m * rn, p);
+      xc[c] = sh(xm * rn, p);
+    }
+    i128 psum = 0;
+    i128 csum = 0;
+    for (int c = 0; c < nc; ++c) {
+      pc[c] = q[c] - m[c] * m[c];
+      cc[c] = xc[c] - m[c] * m[(c + 1) % nc];
+      psum += pc[c];
+      csum += cc[c];
+      t.m[c] = static_cast<int64_t>(m[c]);
+      t.pc[c] = static_cast<int64_t>(pc[c]);
+      t.cc[c] = static_cast<int64_t>(cc[c]);
+    }
+    const i128 pbar = sh(psum, lc);
+    const i128 cbar = sh(csum, lc);
+    t.pbar = static_cast<int64_t>(pbar);
+    t.cbar = static_cast<int64_t>(cbar);
+
+    // offset step
+    const int so = 21 + static_cast<int>(cfg.ko) - em - data_w_;
+    for (int c = 0; c < nc; ++c) f[c] = sat(rnd(m[c], so), 25);
+
+    if (pbar > 0) {
+      const int sc = lead(pbar) - 22;
+      const i128 pn = sh(pbar, sc);
+      const i128 cn = sat(sh(cbar, sc), 25);
+      i128 pnc[est::kMaxCh];
+      i128 cnc[est::kMaxCh];
+      for (int c = 0; c < nc; ++c) {
+        pnc[c] = sat(sh(pc[c], sc), 25);
+        cnc[c] = sat(sh(cc[c], sc), 25);
+      }
+      const i128 rp = rec(static_cast<int64_t>(2 * pn));
+      const i128 dc = pn - cn;
+      t.pn = static_cast<int64_t>(pn);
+      t.cn = static_cast<int64_t>(cn);
+      t.rp = static_cast<int64_t>(rp);
+
+      for (int c = 0; c < nc; ++c) e[c] = sat(rnd((pnc[c] - pn) * rp, 19), 27);
+
+      if (dc > 0) {
+        const i128 qq = pn * dc;
+        const int ld = lead(qq);
+        const i128 rd = rec(static_cast<int64_t>(norm(qq)));
+        t.ld = ld;
+        t.rd = static_cast<int64_t>(rd);
+        i128 u[est::kMaxCh];
+        for (int j = 0; j < nc; ++j) {
+          const i128 num = cnc[j] * (2 * pn) - cn * (pnc[j] + pnc[(j + 1) % nc]);
+          const i128 v = sat(sh(num, ld - 25), 26);
+          u[j] = rnd(v * rd, 24);
+        }
+        i128 tc[est::kMaxCh];
+        tc[0] = 0;
+        i128 tsum = 0;
+        for (int c = 1; c < nc; ++c) tc[c] = tc[c - 1] - u[c - 1];
+        for (int c = 0; c < nc; ++c) tsum += tc[c];
+        const i128 tmean = rnd(tsum, lc);
+        for (int c = 0; c < nc; ++c) a[c] = tc[c] - tmean;
+      }
+    }
+  }
+  for (int c = 0; c < nc; ++c) {
+    t.f[c] = static_cast<int64_t>(f[c]);
+    t.e[c] = static_cast<int64_t>(e[c]);
+    t.a[c] = static_cast<int64_t>(a[c]);
+  }
+
+  // update
+  const bool en_off = enables & 1u;
+  const bool en_gain = enables & 2u;
+  const bool en_skew = enables & 4u;
+  const i128 lim_off = static_cast<i128>(est::kOffClamp) << 10;
+  const i128 lim_gain = static_cast<i128>(est::kGainClamp) << 10;
+  const i128 lim_skew = static_cast<i128>(est::kSkewClamp) << 10;
+  const int kl = static_cast<int>(cfg.kl);
+  auto leak = [kl](i128 x) { return kl > 0 ? x - rnd(x, kl) : x; };
+
+  i128 o3[est::kMaxCh];
+  i128 g3[est::kMaxCh];
+  i128 k3[est::kMaxCh];
+  i128 gsum = 0;
+  i128 ksum = 0;
+  for (int c = 0; c < nc; ++c) {
+    const i128 o2 = leak(state.off[c] + f[c]);
+    const i128 g2 = leak(state.gain[c] - rnd(e[c], static_cast<int>(cfg.kg)));
+    const i128 k2 = leak(state.skew[c] + rnd(a[c], static_cast<int>(cfg.ks)));
+    o3[c] = clamp_abs(o2, lim_off);
+    g3[c] = clamp_abs(g2, lim_gain);
+    k3[c] = clamp_abs(k2, lim_skew);
+    if (en_off && o3[c] != o2) r.clamp_hit |= 1u;
+    if (en_gain && g3[c] != g2) r.clamp_hit |= 2u;
+    if (en_skew && k3[c] != k2) r.clamp_hit |= 4u;
+    gsum += g3[c];
+    ksum += k3[c];
+  }
+  const i128 gmean = rnd(gsum, lc);
+  const i128 kmean = rnd(ksum, lc);
+
+  bool quiet = true;
+  for (int c = 0; c < nc; ++c) {
+    r.result.off[c] = en_off ? static_cast<int64_t>(o3[c]) : state.off[c];
+    r.result.gain[c] = en_gain ? static_cast<int64_t>(g3[c] - gmean) : state.gain[c];
+    r.result.skew[c] = en_skew ? static_cast<int64_t>(k3[c] - kmean) : state.skew[c];
+    if (en_off && abs128(static_cast<i128>(r.result.off[c]) - state.off[c]) >= cfg.conv_off)
+      quiet = false;
+    if (en_gain && abs128(static_cast<i128>(r.result.gain[c]) - state.gain[c]) >= cfg.conv_gain)
+      quiet = false;
+    if (en_skew && abs128(static_cast<i128>(r.result.skew[c]) - state.skew[c]) >= cfg.conv_skew)
+      quiet = false;
+  }
+
+  // convergence
+  if (quiet) {
+    if (quiet_count_ < 255) ++quiet_count_;
+  } else {
+    quiet_count_ = 0;
+  }
+  converged_ = quiet && quiet_count_ >= cfg.conv_windows;
+  r.quiet = quiet;
+  r.converged = converged_;
+  return r;
+}
+
+// coefficient banks
+
+CoefModel::CoefModel(int num_ch) : num_ch_(num_ch) {}
+
+void CoefModel::reset() {
+  state = CoefBank();
+  active = CoefBank();
+  epoch = 0;
+  result_pending_ = false;
+  cancelled_ = false;
+}
+
+void CoefModel::post_result(const CoefBank& shadow) {
+  shadow_ = shadow;
+  result_pending_ = true;
+  cancelled_ = false;
+}
+
+CoefModel::SwapKind CoefModel::window_start(bool apply_pending, bool tracking,
+                                            const CoefBank& fg) {
+  SwapKind kind = kNone;
+  if (apply_pending) {
+    for (int c = 0; c < num_ch_; ++c) {
+      active.off[c] = fg.off[c];
+      active.gain[c] = fg.gain[c];
+      active.skew[c] = fg.skew[c];
+      state.off[c] = fg.off[c] * 1024;
+      state.gain[c] = fg.gain[c] * 1024;
+      state.skew[c] = fg.skew[c] * 1024;
+    }
+    kind = kApply;
+  } else if (result_pending_ && tracking && !cancelled_) {
+    state = shadow_;
+    for (int c = 0; c < num_ch_; ++c) {
+      active.off[c] = active_of(shadow_.off[c]);
+      active.gain[c] = active_of(shadow_.gain[c]);
+      active.skew[c] = active_of(shadow_.skew[c]);
+    }
+    kind = kResult;
+  }
+  result_pending_ = false;
+  cancelled_ = false;
+  if (kind != kNone) ++epoch;
+  return kind;
+}
+
+}  // namespace tic

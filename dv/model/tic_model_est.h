@@ -1,0 +1,289 @@
+#ifndef TIC_MODEL_EST_H
+#define TIC_MODEL_EST_H
+
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+namespace tic {
+
+namespace est {
+
+constexpr int kLanes = 16;
+constexpr int kMaxCh = 16;
+constexpr int kBlockLog2 = 8;
+constexpr int kOffState = 24;
+constexpr int kGainState = 26;
+constexpr int kSkewState = 23;
+constexpr int kStateFrac = 10;
+constexpr int64_t kOffClamp = 4096;
+constexpr int64_t kGainClamp = 15729;
+constexpr int64_t kSkewClamp = 1638;
+
+// block reasons
+constexpr unsigned kBrEmpty = 1u << 0;
+constexpr unsigned kBrOvr = 1u << 1;
+constexpr unsigned kBrSilence = 1u << 2;
+constexpr unsigned kBrToneDc = 1u << 3;
+constexpr unsigned kBrToneAlt = 1u << 4;
+constexpr unsigned kBrRhoDc = 1u << 5;
+constexpr unsigned kBrRhoNyq = 1u << 6;
+
+// window reasons
+constexpr unsigned kWrFill = 1u << 0;
+constexpr unsigned kWrGate = 1u << 1;
+constexpr unsigned kWrSat = 1u << 2;
+constexpr unsigned kWrBypass = 1u << 3;
+constexpr unsigned kWrNotTracking = 1u << 4;
+constexpr unsigned kWrApply = 1u << 5;
+
+}  // namespace est
+
+struct QualCfg {
+  uint32_t pow_min = 64;
+  uint32_t tone_th = 19661;
+  uint32_t rho_dc_th = 65208;
+  uint32_t rho_nyq_th = 55706;
+  uint32_t gate_max = 128;
+  uint32_t min_fill = 16;
+};
+
+struct LoopCfg {
+  unsigned ko = 2;
+  unsigned kg = 2;
+  unsigned ks = 2;
+  unsigned kl = 0;
+  uint32_t conv_off = 512;
+  uint32_t conv_gain = 1024;
+  uint32_t conv_skew = 256;
+  uint32_t conv_windows = 8;
+};
+
+// a word slot as it leaves the datapath, with the tag it took at the head
+struct EstWord {
+  bool valid = false;
+  bool wstart = false;
+  bool bypass = false;
+  bool apply = false;
+  bool tracking = false;
+  int16_t data[est::kLanes] = {};
+  uint16_t ovr = 0;
+};
+
+struct Sums {
+  int64_t s1[est::kMaxCh] = {};
+  int64_t alt[est::kMaxCh] = {};
+  int64_t s2[est::kMaxCh] = {};
+  int64_t x[est::kMaxCh] = {};
+};
+
+struct BlockVerdict {
+  uint64_t index = 0;  // blocks since reset
+  uint64_t window = 0;
+  Sums sums;
+  uint32_t cnt = 0;
+  bool ovr = false;
+  unsigned reasons = 0;
+  bool pass = false;
+};
+
+struct Snapshot {
+  Sums sums;
+  uint32_t cnt = 0;
+  uint32_t gated = 0;
+  unsigned win_log2 = 0;
+  bool sat = false;
+  bool bypass = false;
+  bool apply = false;
+  bool tracking = false;
+};
+
+struct WindowVerdict {
+  uint64_t window = 0;  // windows since reset
+  Snapshot snap;
+  unsigned blk_reasons = 0;
+  unsigned win_reasons = 0;
+  bool eligible = false;
+  bool freeze = false;
+};
+
+struct HeadTag {
+  bool valid = false;
+  bool wstart = false;
+  bool bypass = false;
+  bool apply = false;
+  bool tracking = false;
+  unsigned win_log2 = 0;  // of the window the cycle belongs to
+  uint64_t window = 0;
+};
+
+// head of the pipeline: window counter, mode and pending apply, one call per clock cycle
+class HeadModel {
+ public:
+  explicit HeadModel(int num_ch);
+  void reset();
+  // register values in force this cycle, before any write that completes in it
+  HeadTag step(bool valid, unsigned mode, unsigned win_log2_reg);
+  // an APPLY write completed in the cycle just stepped
+  void request_apply() { apply_pending_ = true; }
+  bool apply_pending() const { return apply_pending_; }
+  uint64_t count() const { return count_; }
+  uint64_t length() const { return length_; }
+
+ private:
+  int ch_log2_;
+  uint64_t count_ = 0;
+  uint64_t length_ = 0;
+  unsigned win_log2_ = 0;
+  uint64_t window_ = 0;
+  bool started_ = false;
+  bool apply_pending_ = false;
+};
+
+// statistics and qualifier on the output stream
+class StatsModel {
+ public:
+  explicit StatsModel(int num_ch);
+  void reset();
+  // one word slot per clock cycle; win_log2 is the length of the window a wstart word opens
+  void push(const EstWord& word, unsigned win_log2);
+
+  QualCfg qual;
+  std::deque<BlockVerdict> blocks;
+  std::deque<WindowVerdict> windows;
+  uint64_t snapshots() const { return snapshots_; }
+  bool acc_sat_event() const { return acc_sat_seen_; }
+
+  static int s_of(int16_t y);
+  unsigned judge_block(const Sums& sums, uint32_t cnt, bool ovr) const;
+  unsigned judge_window(const Snapshot& snap) const;
+
+ private:
+  void process(const EstWord& prev, const EstWord& cur, const EstWord& next);
+  void close_block();
+  void add_block(const BlockVerdict& b);
+
+  int num_ch_;
+  int ch_log2_;
+  bool have_cur_ = false;
+  bool in_window_ = false;
+  EstWord prev_;
+  EstWord cur_;
+  unsigned cur_win_log2_ = 0;
+  unsigned pending_win_log2_ = 0;
+  uint64_t slot_ = 0;  // within the window
+
+  // block being filled
+  Sums blk_;
+  uint32_t blk_cnt_ = 0;
+  bool blk_ovr_ = false;
+  uint64_t blk_index_ = 0;
+
+  // judged blocks waiting for the verdict after them
+  bool have_before_ = false;
+  bool before_pass_ = false;
+  bool have_held_ = false;
+  BlockVerdict held_;
+
+  // sums of the window whose blocks are being added
+  Snapshot acc_;
+
+  // window being filled and the one waiting for its last block
+  uint64_t window_ = 0;
+  Snapshot win_;
+  unsigned win_blk_reasons_ = 0;
+  Snapshot closing_;
+  unsigned closing_blk_reasons_ = 0;
+  bool closing_open_ = false;
+  uint64_t closing_window_ = 0;
+  uint64_t snapshots_ = 0;
+  bool acc_sat_seen_ = false;
+};
+
+// loop state or active bank, one value per channel and parameter
+struct CoefBank {
+  int64_t off[est::kMaxCh] = {};
+  int64_t gain[est::kMaxCh] = {};
+  int64_t skew[est::kMaxCh] = {};
+};
+
+// internals of one run, for debugging a mismatch
+struct LoopTrace {
+  bool void_window = false;
+  int64_t n = 0;
+  int em = 0;
+  int p = 0;
+  int64_t rn = 0;
+  int64_t m[est::kMaxCh] = {};
+  int64_t pc[est::kMaxCh] = {};
+  int64_t cc[est::kMaxCh] = {};
+  int64_t pbar = 0;
+  int64_t cbar = 0;
+  int64_t pn = 0;
+  int64_t cn = 0;
+  int64_t rp = 0;
+  int64_t rd = 0;
+  int ld = 0;
+  int64_t f[est::kMaxCh] = {};
+  int64_t e[est::kMaxCh] = {};
+  int64_t a[est::kMaxCh] = {};
+};
+
+struct LoopRun {
+  CoefBank result;     // shadow values in loop-state units
+  unsigned clamp_hit = 0;
+  bool quiet = false;
+  bool converged = false;
+  LoopTrace trace;
+};
+
+// loop engine at run granularity: snapshot and committed state in, shadow values out
+class LoopModel {
+ public:
+  LoopModel(int num_ch, int data_w);
+  void reset();
+  LoopRun run(const Snapshot& snap, const CoefBank& state, const LoopCfg& cfg, unsigned enables);
+  bool converged() const { return converged_; }
+  unsigned quiet_count() const { return quiet_count_; }
+
+  static int64_t rec(int64_t n);
+
+ private:
+  int num_ch_;
+  int ch_log2_;
+  int data_w_;
+  unsigned quiet_count_ = 0;
+  bool converged_ = false;
+};
+
+// coefficient banks and the swap rules at each window start
+class CoefModel {
+ public:
+  explicit CoefModel(int num_ch);
+  void reset();
+
+  enum SwapKind { kNone = 0, kApply = 1, kResult = 2 };
+  // decision in the first cycle of a window, with the registers in force in that cycle
+  SwapKind window_start(bool apply_pending, bool tracking, const CoefBank& fg);
+  // a result reaches the shadow bank
+  void post_result(const CoefBank& shadow);
+  // the mode left tracking or a recorded enable was cleared since the engine started
+  void cancel() { cancelled_ = true; }
+  bool result_pending() const { return result_pending_; }
+
+  static int64_t active_of(int64_t state) { return (state + 512) >> 10; }
+
+  CoefBank state;
+  CoefBank active;
+  uint32_t epoch = 0;
+
+ private:
+  int num_ch_;
+  bool result_pending_ = false;
+  bool cancelled_ = false;
+  CoefBank shadow_;
+};
+
+}  // namespace tic
+
+#endif

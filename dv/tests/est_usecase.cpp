@@ -1,0 +1,110 @@
+#include "est_usecase.h"
+
+#include <cmath>
+#include <cstdlib>
+
+#include "tic_regs.h"
+
+namespace tic {
+
+LoopCfg spec_loop_cfg() {
+  LoopCfg c;
+  c.ko = 4;
+  c.kg = 4;
+  c.ks = 4;
+  c.kl = 0;
+  c.conv_off = 4096;
+  c.conv_gain = 8192;
+  c.conv_skew = 512;
+  c.conv_windows = 8;
+  return c;
+}
+
+bool in_blind_band(double f, int num_ch) {
+  // images of k fs / (2 NUM_CH), at least k fs / 16
+  const double step = 1.0 / (2.0 * (num_ch < 8 ? 8 : num_ch));
+  const double k = std::round(f / step);
+  return std::fabs(f - k * step) < 0.002;
+}
+
+double random_tone(Tb& tb) {
+  std::uniform_real_distribution<double> u(0.02, 0.40);
+  for (;;) {
+    const double f = coherent(u(tb.rng()), kFftSamples);
+    if (f >= 0.02 && f <= 0.40 && !in_blind_band(f, tb.num_ch())) return f;
+  }
+}
+
+double tone_amplitude(int data_w) {
+  const double fs = std::ldexp(1.0, data_w - 1);
+  const double headroom = (fs - kOffsetRange - 4.0) / (1.0 + kGainRange) / fs;
+  return std::min(std::pow(10.0, kToneDbfs / 20.0), headroom);
+}
+
+void cold_start(Tb& tb) {
+  tb.reset(4);
+  write_loop_cfg(tb, spec_loop_cfg());
+  write_ctrl(tb, TIC_MODE_TRACKING, 7);
+}
+
+void extreme_pattern(AdcModel& adc) {
+  for (int c = 0; c < adc.num_ch(); ++c) {
+    const double s = c == 0 ? 1.0 : -1.0;
+    adc.channel(c).offset_lsb = s * kOffsetRange;
+    adc.channel(c).gain = s * kGainRange;
+    adc.channel(c).skew = s * kSkewRange;
+  }
+  adc.commit();
+}
+
+void run_words(Tb& tb, uint64_t words) {
+  const uint64_t target = tb.cycle() + words;
+  if (tb.cycle() < target) tb.step(target - tb.cycle());
+}
+
+SpurResult spur_now(Tb& tb, double f0, const std::string& name) {
+  const std::vector<int16_t> samples = capture_output(tb, kFftWords);
+  return measure_spur(tb, samples, f0, name);
+}
+
+bool check_active(Tb& tb, EstEnv& env, const char* where) {
+  const ActBank a = read_active_bank(tb);
+  bool ok = TIC_CHECK(a.ok, "%s: EPOCH kept changing during the ACT_* reads", where);
+  ok &= TIC_CHECK(a.epoch == env.coef.epoch, "%s: EPOCH %u, model %u", where, a.epoch,
+                  env.coef.epoch);
+  int bad = 0;
+  for (int c = 0; c < tb.num_ch() && bad < 3; ++c) {
+    const bool same = a.bank.off[c] == env.coef.active.off[c] &&
+                      a.bank.gain[c] == env.coef.active.gain[c] &&
+                      a.bank.skew[c] == env.coef.active.skew[c];
+    if (!same) {
+      ++bad;
+      ok = TIC_CHECK(false,
+                     "%s: ch %d ACT off/gain/skew %lld/%lld/%lld, model %lld/%lld/%lld", where, c,
+                     static_cast<long long>(a.bank.off[c]), static_cast<long long>(a.bank.gain[c]),
+                     static_cast<long long>(a.bank.skew[c]),
+                     static_cast<long long>(env.coef.active.off[c]),
+                     static_cast<long long>(env.coef.active.gain[c]),
+                     static_cast<long long>(env.coef.active.skew[c]));
+    }
+  }
+  return ok;
+}
+
+Moves moves(const CoefBank& a, const CoefBank& b, int num_ch) {
+  Moves m;
+  for (int c = 0; c < num_ch; ++c) {
+    m.off = std::max<int64_t>(m.off, std::llabs(a.off[c] - b.off[c]));
+    m.gain = std::max<int64_t>(m.gain, std::llabs(a.gain[c] - b.gain[c]));
+    m.skew = std::max<int64_t>(m.skew, std::llabs(a.skew[c] - b.skew[c]));
+  }
+  return m;
+}
+
+void widen(Moves& m, const Moves& n) {
+  m.off = std::max(m.off, n.off);
+  m.gain = std::max(m.gain, n.gain);
+  m.skew = std::max(m.skew, n.skew);
+}
+
+}  // namespace tic

@@ -1,0 +1,60 @@
+#ifndef EST_USECASE_H
+#define EST_USECASE_H
+
+#include <cstdint>
+#include <string>
+
+#include "est_env.h"
+
+namespace tic {
+
+constexpr uint64_t kFftSamples = 65536;
+constexpr uint64_t kFftWords = kFftSamples / kLanes;
+constexpr double kToneDbfs = -1.0;
+constexpr double kSpurTarget = -72.0;
+constexpr double kDriftTarget = -66.0;
+// aggregate samples allowed for convergence
+constexpr uint64_t kConvergeWords = (uint64_t{1} << 24) / kLanes;
+
+// steps and thresholds of the loop engine's default table
+LoopCfg spec_loop_cfg();
+
+// the requirement's mismatch ranges
+constexpr double kOffsetRange = 64.0;  // lsb
+constexpr double kGainRange = 0.03;
+constexpr double kSkewRange = 0.005;  // sample periods
+
+// tone frequency outside the blind bands of the build, coherent in an FFT block
+bool in_blind_band(double f, int num_ch);
+double random_tone(Tb& tb);
+
+// amplitude of a -1 dBFS tone, lowered where the offsets and gains would clip
+double tone_amplitude(int data_w);
+
+// reset, loop settings and tracking with every loop enabled
+void cold_start(Tb& tb);
+
+// one channel at +max and the rest at -max
+void extreme_pattern(AdcModel& adc);
+
+// runs the given number of word cycles
+void run_words(Tb& tb, uint64_t words);
+
+// captures one FFT block and measures its spurs
+SpurResult spur_now(Tb& tb, double f0, const std::string& name);
+
+// active bank against the model, with the EPOCH check
+bool check_active(Tb& tb, EstEnv& env, const char* where);
+
+// largest move of each parameter between two banks, in register units
+struct Moves {
+  int64_t off = 0;
+  int64_t gain = 0;
+  int64_t skew = 0;
+};
+Moves moves(const CoefBank& a, const CoefBank& b, int num_ch);
+void widen(Moves& m, const Moves& n);
+
+}  // namespace tic
+
+#endif

@@ -1,0 +1,243 @@
+#include <cmath>
+#include <cstdio>
+#include <string>
+
+#include "est_env.h"
+#include "est_usecase.h"
+#include "tic_regs.h"
+
+namespace tic {
+
+namespace {
+
+struct Outcome {
+  SpurResult spur;
+  int64_t converged_window = -1;
+  uint64_t windows = 0;
+};
+
+int64_t first_converged(const EstEnv& env) {
+  for (const auto& r : env.runs)
+    if (r.run.converged) return static_cast<int64_t>(r.window);
+  return -1;
+}
+
+// cold start, tracking for the budget, then one FFT block that ends at the budget
+Outcome converge(Tb& tb, EstEnv& env, double f0, const std::string& name,
+                 uint64_t budget = kConvergeWords) {
+  Outcome o;
+  cold_start(tb);
+  const uint64_t start = tb.cycle();
+  run_words(tb, budget - kFftWords - (tb.cycle() - start));
+  o.spur = spur_now(tb, f0, name);
+  o.converged_window = first_converged(env);
+  o.windows = env.runs.empty() ? 0 : env.runs.back().window + 1;
+  check_active(tb, env, name.c_str());
+  const uint32_t status = est_read(tb, TIC_REG_STATUS);
+  TIC_CHECK(((status & TIC_STATUS_CONVERGED) != 0) == env.loop.converged(),
+            "%s: CONVERGED %d, model %d", name.c_str(), (status & TIC_STATUS_CONVERGED) != 0,
+            env.loop.converged());
+  TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", name.c_str(), env.errors);
+  return o;
+}
+
+void report(Tb& tb, const char* name, double f0, const Outcome& o, double target) {
+  figure("%s num_ch=%d data_w=%d taps=%d f0=%.6f spur_dbfs=%.2f tone_dbfs=%.2f converged_window=%lld "
+         "windows=%llu",
+         name, tb.num_ch(), tb.data_w(), tb.diff_taps(), f0, o.spur.worst_dbfs, o.spur.tone_dbfs,
+         static_cast<long long>(o.converged_window), static_cast<unsigned long long>(o.windows));
+  TIC_CHECK(o.spur.ok && o.spur.worst_dbfs < target,
+            "%s: f0 %.6f spur %.2f dBFS, target %.1f (%s)", name, f0, o.spur.worst_dbfs, target,
+            o.spur.line.c_str());
+}
+
+void tone_case(Tb& tb, EstEnv& env, AdcModel& adc, double f0, const char* name) {
+  adc.clear_signal();
+  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.7);
+  const Outcome o = converge(tb, env, f0, name);
+  report(tb, name, f0, o, kSpurTarget);
+}
+
+// after convergence on any signal: freeze, then probe with tones across the band
+void probe_band(Tb& tb, AdcModel& adc, const char* name, bool enforce) {
+  write_ctrl(tb, TIC_MODE_FROZEN, 7);
+  const double probes[] = {0.031, 0.077, 0.113, 0.171, 0.219, 0.283, 0.331, 0.389};
+  double worst = -200.0;
+  for (double p : probes) {
+    const double f0 = coherent(p, kFftSamples);
+    adc.clear_signal();
+    adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.2);
+    tb.step(64);
+    const SpurResult s = spur_now(tb, f0, name);
+    figure("%s probe num_ch=%d f0=%.6f spur_dbfs=%.2f", name, tb.num_ch(), f0, s.worst_dbfs);
+    if (s.worst_dbfs > worst) worst = s.worst_dbfs;
+    if (enforce)
+      TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "%s: probe %.4f spur %.2f dBFS", name, f0,
+                s.worst_dbfs);
+    else
+      TIC_CHECK(s.ok, "%s: probe %.4f gave no spur figure", name, f0);
+  }
+  figure("%s worst_probe_dbfs=%.2f enforced=%d", name, worst, enforce);
+}
+
+}  // namespace
+
+// use case 2 at the default build: random mismatches, one tone, 2^24 samples
+TIC_TEST(converge_tone, TIC_CFG_DEFAULT) {
+  tb.set_cycle_limit(kConvergeWords + 200000);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  AdcSource src(tb, adc);
+  tone_case(tb, env, adc, random_tone(tb), "converge_tone");
+}
+
+// use case 2 over several tones and mismatch draws, any build
+TIC_TEST(converge_tone_sweep, TIC_PERF) {
+  const int runs = 4;
+  tb.set_cycle_limit(runs * (kConvergeWords + 200000));
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  AdcSource src(tb, adc);
+  for (int i = 0; i < runs; ++i) {
+    adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+    tone_case(tb, env, adc, random_tone(tb), "converge_tone_sweep");
+  }
+}
+
+// one channel at +max and the rest at -max
+TIC_TEST(converge_extreme, TIC_PERF | TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
+  tb.set_cycle_limit(2 * (kConvergeWords + 200000));
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  AdcSource src(tb, adc);
+  extreme_pattern(adc);
+  tone_case(tb, env, adc, random_tone(tb), "converge_extreme");
+  extreme_pattern(adc);
+  tone_case(tb, env, adc, coherent(0.3611, kFftSamples), "converge_extreme");
+}
+
+// i_valid low on one word in ten
+TIC_TEST(converge_drop, TIC_PERF) {
+  tb.set_cycle_limit(2 * kConvergeWords);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  AdcSource src(tb, adc);
+  src.drop_every = 10;
+  const double f0 = random_tone(tb);
+  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  cold_start(tb);
+  run_words(tb, kConvergeWords - kFftWords);
+  src.drop_every = 0;
+  tb.step(16);
+  Outcome o;
+  o.spur = spur_now(tb, f0, "converge_drop");
+  o.converged_window = first_converged(env);
+  o.windows = env.runs.empty() ? 0 : env.runs.back().window + 1;
+  check_active(tb, env, "converge_drop");
+  report(tb, "converge_drop", f0, o, kSpurTarget);
+}
+
+// noise at a quarter of full scale with the largest offsets (run at DATA_W 10)
+TIC_TEST(converge_noise_cold, TIC_PERF) {
+  tb.set_cycle_limit(kConvergeWords + 400000);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  adc.add_noise_band(0.02, 0.40, 0.25, 200);
+  AdcSource src(tb, adc);
+  cold_start(tb);
+  run_words(tb, kConvergeWords);
+  check_active(tb, env, "converge_noise_cold");
+  figure("converge_noise_cold num_ch=%d data_w=%d converged_window=%lld", tb.num_ch(),
+         tb.data_w(), static_cast<long long>(first_converged(env)));
+  probe_band(tb, adc, "converge_noise_cold", true);
+}
+
+// band-limited noise of four widths: converge, freeze, probe across the band
+TIC_TEST(converge_noise_bands, TIC_PERF) {
+  tb.set_cycle_limit(4 * (kConvergeWords + 400000));
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  AdcSource src(tb, adc);
+  const struct {
+    const char* name;
+    double lo;
+    double hi;
+  } bands[] = {
+      {"noise_fs256", 0.21 - 1.0 / 512, 0.21 + 1.0 / 512},
+      {"noise_fs64", 0.21 - 1.0 / 128, 0.21 + 1.0 / 128},
+      {"noise_fs16", 0.21 - 1.0 / 32, 0.21 + 1.0 / 32},
+      {"noise_full", 0.02, 0.40},
+  };
+  for (const auto& b : bands) {
+    adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+    adc.clear_signal();
+    adc.add_noise_band(b.lo, b.hi, 0.2, 128);
+    cold_start(tb);
+    run_words(tb, kConvergeWords);
+    check_active(tb, env, b.name);
+    figure("%s num_ch=%d converged_window=%lld", b.name, tb.num_ch(),
+           static_cast<long long>(first_converged(env)));
+    // a miss is expected away from a narrow band and is reported, not enforced
+    probe_band(tb, adc, b.name, false);
+  }
+}
+
+// 2 us bursts every 10 us, silence between
+TIC_TEST(converge_pulsed, TIC_PERF) {
+  tb.set_cycle_limit(3 * kConvergeWords);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  AdcSource src(tb, adc);
+  const double f0 = random_tone(tb);
+  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  const uint64_t period = 3333;
+  const uint64_t burst = 667;
+  AdcModel quiet(tb.num_ch(), tb.data_w(), tb.seed() + 1);
+  for (int c = 0; c < tb.num_ch(); ++c) quiet.channel(c) = adc.channel(c);
+  quiet.commit();
+  src.override_word = [&quiet, period, burst](uint64_t cycle, Word& w) {
+    int32_t codes[AdcModel::kLanes];
+    uint16_t ovr = 0;
+    quiet.next_word(codes, &ovr);
+    if (cycle % period < burst) return false;
+    for (int l = 0; l < kLanes; ++l) w.s[l] = codes[l];
+    w.ovr = ovr;
+    return true;
+  };
+  cold_start(tb);
+  run_words(tb, 2 * kConvergeWords);
+  src.override_word = nullptr;
+  write_ctrl(tb, TIC_MODE_FROZEN, 7);
+  tb.step(64);
+  Outcome o;
+  o.spur = spur_now(tb, f0, "converge_pulsed");
+  o.converged_window = first_converged(env);
+  o.windows = env.runs.empty() ? 0 : env.runs.back().window + 1;
+  check_active(tb, env, "converge_pulsed");
+  report(tb, "converge_pulsed", f0, o, kSpurTarget);
+}
+
+// the converter's own bandwidth spread stays under -85 dBFS with every other mismatch zero
+TIC_TEST(adc_bandwidth_spur, TIC_CFG_DEFAULT) {
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.zero_mismatch();
+  AdcSource src(tb, adc);
+  tb.reset(4);
+  const double probes[] = {0.0613, 0.2093, 0.3989};
+  for (double p : probes) {
+    const double f0 = coherent(p, kFftSamples);
+    adc.clear_signal();
+    adc.add_tone(f0, std::pow(10.0, kToneDbfs / 20.0), 0.4);
+    tb.step(32);
+    const SpurResult s = spur_now(tb, f0, "adc_bandwidth_spur");
+    figure("adc_bandwidth_spur num_ch=%d f0=%.6f spur_dbfs=%.2f", tb.num_ch(), f0, s.worst_dbfs);
+    TIC_CHECK(s.ok && s.worst_dbfs < -85.0, "bandwidth spread alone gives %.2f dBFS at %.4f",
+              s.worst_dbfs, f0);
+  }
+}
+
+}  // namespace tic
