@@ -1,0 +1,569 @@
+module tic_stats
+  import tic_pkg::*;
+#(
+    parameter int NUM_CH = 8
+) (
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic      [     LANES-1:0][   OUT_W-1:0] i_data,
+    input  word_tag_t                                i_tag,
+    input  logic      [WIN_LOG2_W-1:0]               i_win_log2,
+    input  logic                                     i_accept,
+    input  logic                                     i_gate_invalid,
+    output logic                                     o_blk_done,
+    output logic      [    NUM_CH-1:0][BLK_S1_W-1:0] o_blk_s1,
+    output logic      [    NUM_CH-1:0][BLK_S1_W-1:0] o_blk_alt,
+    output logic      [    NUM_CH-1:0][BLK_S2_W-1:0] o_blk_s2,
+    output logic      [    NUM_CH-1:0][BLK_S2_W-1:0] o_blk_x,
+    output logic      [ BLK_CNT_W-1:0]               o_blk_cnt,
+    output logic                                     o_blk_ovr,
+    input  logic      [     LANES-1:0]               i_ovr,
+    input  logic                                     i_blk_verdict_valid,
+    input  logic                                     i_blk_pass,
+    output logic                                     o_snap_valid,
+    output logic      [    NUM_CH-1:0][   ACC_W-1:0] o_snap_s1,
+    output logic      [    NUM_CH-1:0][   ACC_W-1:0] o_snap_alt,
+    output logic      [    NUM_CH-1:0][   ACC_W-1:0] o_snap_s2,
+    output logic      [    NUM_CH-1:0][   ACC_W-1:0] o_snap_x,
+    output logic      [WORD_CNT_W-1:0]               o_snap_cnt,
+    output logic      [WORD_CNT_W-1:0]               o_snap_gated,
+    output logic      [WIN_LOG2_W-1:0]               o_snap_win_log2,
+    output logic                                     o_snap_sat,
+    output logic                                     o_snap_bypass,
+    output logic                                     o_snap_apply,
+    output logic                                     o_snap_tracking,
+    output logic      [          31:0]               o_win_count,
+    output logic                                     o_acc_sat
+);
+
+  localparam int CH_W = $clog2(NUM_CH);
+  localparam int BLK_WORDS_LOG2 = BLOCK_LOG2 + CH_W - LANE_W;
+  localparam int BLK_WORDS = 1 << BLK_WORDS_LOG2;
+
+  // channel tree depth and lanes left after its first level
+  localparam int TREE_LEVELS = 2;
+  localparam int CTL_STAGES = TREE_LEVELS + 2;
+  localparam int PAIR_N = (NUM_CH > LANES / 2) ? NUM_CH : LANES / 2;
+
+  // per-word sums of one channel, grown by one bit per tree level
+  localparam int ALT_W = S_W + 1;
+  localparam int PROD_W = 2 * S_W;
+  localparam int WS1_W = S_W + TREE_LEVELS;
+  localparam int WALT_W = ALT_W + TREE_LEVELS;
+  localparam int WPROD_W = PROD_W + TREE_LEVELS;
+
+  localparam logic signed [ACC_W-1:0] ACC_MAX = {1'b0, {(ACC_W - 1) {1'b1}}};
+  localparam logic signed [ACC_W-1:0] ACC_MIN = {1'b1, {(ACC_W - 1) {1'b0}}};
+
+  typedef logic signed [S_W-1:0] s_t;
+
+  typedef struct packed {
+    logic signed [WS1_W-1:0]   s1;
+    logic signed [WALT_W-1:0]  alt;
+    logic signed [WPROD_W-1:0] s2;
+    logic signed [WPROD_W-1:0] x;
+  } word_sums_t;
+
+  typedef struct packed {
+    logic accept;
+    logic ovr;
+    logic blk_first;
+    logic blk_last;
+    logic win_first;
+  } word_ctl_t;
+
+  typedef struct packed {
+    logic signed [BLK_S1_W-1:0] s1;
+    logic signed [BLK_S1_W-1:0] alt;
+    logic signed [BLK_S2_W-1:0] s2;
+    logic signed [BLK_S2_W-1:0] x;
+  } blk_sums_t;
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] s1;
+    logic signed [ACC_W-1:0] alt;
+    logic signed [ACC_W-1:0] s2;
+    logic signed [ACC_W-1:0] x;
+  } win_sums_t;
+
+  // s = min(floor((y + 4) / 8), 4095)
+  function automatic s_t round_s(input logic [OUT_W-1:0] y);
+    logic [OUT_W:0] biased;
+    logic [  S_W:0] shifted;
+    biased  = {y[OUT_W-1], y} + (OUT_W + 1)'(4);
+    shifted = (S_W + 1)'(biased >> (OUT_W - S_W));
+    if (shifted[S_W:S_W-1] == 2'b01) begin
+      return {1'b0, {(S_W - 1) {1'b1}}};
+    end
+    return shifted[S_W-1:0];
+  endfunction
+
+  function automatic word_sums_t add_sums(input word_sums_t a, input word_sums_t b);
+    word_sums_t sum;
+    sum.s1  = a.s1 + b.s1;
+    sum.alt = a.alt + b.alt;
+    sum.s2  = a.s2 + b.s2;
+    sum.x   = a.x + b.x;
+    return sum;
+  endfunction
+
+  function automatic logic [ACC_W:0] sat_add(input logic signed [ACC_W-1:0] acc,
+                                             input logic signed [BLK_S2_W-1:0] blk);
+    logic signed [ACC_W:0] sum;
+    sum = {acc[ACC_W-1], acc} + (ACC_W + 1)'(blk);
+    if (sum[ACC_W] != sum[ACC_W-1]) begin
+      return {1'b1, sum[ACC_W] ? ACC_MIN : ACC_MAX};
+    end
+    return {1'b0, sum[ACC_W-1:0]};
+  endfunction
+
+  // word w, with word w + 1 on the inputs
+  logic      [         LANES-1:0][OUT_W-1:0] data_r;
+  logic                                      ovr_any_r;
+  word_tag_t                                 tag_r;
+  logic                                      in_window_r;
+  logic      [BLK_WORDS_LOG2-1:0]            slot_r;
+  logic                                      started;
+  logic      [BLK_WORDS_LOG2-1:0]            slot;
+  word_ctl_t                                 ctl_word;
+
+  always_ff @(posedge i_clk) begin
+    data_r    <= i_data;
+    ovr_any_r <= |i_ovr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_r       <= '0;
+      in_window_r <= 1'b0;
+      slot_r      <= '0;
+    end else begin
+      tag_r       <= i_tag;
+      in_window_r <= started;
+      slot_r      <= slot;
+    end
+  end
+
+  assign started = in_window_r | tag_r.wstart;
+  assign slot = tag_r.wstart ? '0 : slot_r + 1'b1;
+
+  always_comb begin
+    ctl_word.accept    = started & i_accept;
+    ctl_word.ovr       = started & tag_r.valid & ovr_any_r;
+    ctl_word.blk_first = started & (slot == '0);
+    ctl_word.blk_last  = started & (slot == BLK_WORDS_LOG2'(BLK_WORDS - 1));
+    ctl_word.win_first = tag_r.wstart;
+  end
+
+  // round to s, lane 0 of word w + 1 for the pair of lane 15
+  s_t   s_r      [LANES];
+  s_t   s_next_r;
+  logic parity_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      s_r[l] <= round_s(data_r[l]);
+    end
+    s_next_r <= round_s(i_data[0]);
+    parity_r <= slot[0];
+  end
+
+  // squares, adjacent products and alternating sign
+  word_sums_t lane_nxt[LANES];
+  word_sums_t lane_r  [LANES];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic [LANE_W:0] position;
+      logic signed [WALT_W-1:0] s_wide;
+      s_t right;
+      position        = {parity_r, LANE_W'(l)};
+      s_wide          = WALT_W'(s_r[l]);
+      right           = (l == LANES - 1) ? s_next_r : s_r[(l+1)%LANES];
+      lane_nxt[l].s1  = WS1_W'(s_r[l]);
+      lane_nxt[l].alt = position[CH_W] ? -s_wide : s_wide;
+      lane_nxt[l].s2  = WPROD_W'(PROD_W'(s_r[l]) * PROD_W'(s_r[l]));
+      lane_nxt[l].x   = WPROD_W'(PROD_W'(s_r[l]) * PROD_W'(right));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lane_r <= lane_nxt;
+  end
+
+  // channel tree, lane l and lane l + n share a channel while n >= NUM_CH
+  word_sums_t pair_r[PAIR_N];
+  word_sums_t chan_r[NUM_CH];
+  word_ctl_t  ctl_r   [CTL_STAGES];
+  word_ctl_t  ctl_chan;
+
+  if (PAIR_N < LANES) begin : g_pair_add
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < PAIR_N; i++) begin
+        pair_r[i] <= add_sums(lane_r[i], lane_r[i+PAIR_N]);
+      end
+    end
+  end else begin : g_pair_pass
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < PAIR_N; i++) begin
+        pair_r[i] <= lane_r[i];
+      end
+    end
+  end
+
+  if (NUM_CH < PAIR_N) begin : g_chan_add
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < NUM_CH; i++) begin
+        chan_r[i] <= add_sums(pair_r[i], pair_r[i+NUM_CH]);
+      end
+    end
+  end else begin : g_chan_pass
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < NUM_CH; i++) begin
+        chan_r[i] <= pair_r[i];
+      end
+    end
+  end
+
+  // control travels beside the sums, one register per stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctl_r <= '{default: '0};
+    end else begin
+      ctl_r[0] <= ctl_word;
+      for (int s = 1; s < CTL_STAGES; s++) begin
+        ctl_r[s] <= ctl_r[s-1];
+      end
+    end
+  end
+
+  assign ctl_chan = ctl_r[CTL_STAGES-1];
+
+  // block accumulation
+  blk_sums_t                 blk_acc_r         [NUM_CH];
+  blk_sums_t                 blk_acc_nxt       [NUM_CH];
+  logic      [BLK_CNT_W-1:0] blk_cnt_r;
+  logic      [BLK_CNT_W-1:0] blk_cnt_nxt;
+  logic                      blk_ovr_r;
+  logic                      blk_ovr_nxt;
+  logic                      blk_win_first_r;
+  logic                      blk_win_first_nxt;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      blk_sums_t base;
+      blk_sums_t add;
+      base    = ctl_chan.blk_first ? '0 : blk_acc_r[c];
+      add.s1  = BLK_S1_W'(chan_r[c].s1);
+      add.alt = BLK_S1_W'(chan_r[c].alt);
+      add.s2  = BLK_S2_W'(chan_r[c].s2);
+      add.x   = BLK_S2_W'(chan_r[c].x);
+      if (!ctl_chan.accept) begin
+        add = '0;
+      end
+      blk_acc_nxt[c].s1  = base.s1 + add.s1;
+      blk_acc_nxt[c].alt = base.alt + add.alt;
+      blk_acc_nxt[c].s2  = base.s2 + add.s2;
+      blk_acc_nxt[c].x   = base.x + add.x;
+    end
+    blk_cnt_nxt       = (ctl_chan.blk_first ? '0 : blk_cnt_r) + BLK_CNT_W'(ctl_chan.accept);
+    blk_ovr_nxt       = (ctl_chan.blk_first ? 1'b0 : blk_ovr_r) | ctl_chan.ovr;
+    blk_win_first_nxt = ctl_chan.blk_first ? ctl_chan.win_first : blk_win_first_r;
+  end
+
+  // three buffers per sum: accumulating, being judged, waiting for the next verdict
+  blk_sums_t                 prev_r          [NUM_CH];
+  logic      [BLK_CNT_W-1:0] prev_cnt_r;
+  logic                      out_win_first_r;
+  logic                      out_valid_r;
+  logic                      prev_valid_r;
+  logic                      blk_done_r;
+
+  always_ff @(posedge i_clk) begin
+    blk_acc_r       <= blk_acc_nxt;
+    blk_cnt_r       <= blk_cnt_nxt;
+    blk_ovr_r       <= blk_ovr_nxt;
+    blk_win_first_r <= blk_win_first_nxt;
+    if (ctl_chan.blk_last) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        prev_r[c].s1  <= o_blk_s1[c];
+        prev_r[c].alt <= o_blk_alt[c];
+        prev_r[c].s2  <= o_blk_s2[c];
+        prev_r[c].x   <= o_blk_x[c];
+        o_blk_s1[c]   <= blk_acc_nxt[c].s1;
+        o_blk_alt[c]  <= blk_acc_nxt[c].alt;
+        o_blk_s2[c]   <= blk_acc_nxt[c].s2;
+        o_blk_x[c]    <= blk_acc_nxt[c].x;
+      end
+      prev_cnt_r <= o_blk_cnt;
+      o_blk_cnt  <= blk_cnt_nxt;
+      o_blk_ovr  <= blk_ovr_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_done_r      <= 1'b0;
+      out_win_first_r <= 1'b0;
+      out_valid_r     <= 1'b0;
+      prev_valid_r    <= 1'b0;
+    end else begin
+      blk_done_r <= ctl_chan.blk_last;
+      if (ctl_chan.blk_last) begin
+        out_win_first_r <= blk_win_first_nxt;
+        out_valid_r     <= 1'b1;
+        prev_valid_r    <= out_valid_r;
+      end
+    end
+  end
+
+  assign o_blk_done = blk_done_r;
+
+  // window bookkeeping on word w
+  logic [WORD_CNT_W-1:0] win_gated_r;
+  logic [WIN_LOG2_W-1:0] win_log2_r;
+  logic                  win_bypass_r;
+  logic                  closed_valid_r;
+  logic [WORD_CNT_W-1:0] closed_gated_r;
+  logic [WIN_LOG2_W-1:0] closed_win_log2_r;
+  logic                  closed_bypass_r;
+  logic                  closed_apply_r;
+  logic                  closed_tracking_r;
+  logic                  gate;
+  logic                  snap_r;
+
+  assign gate = started & i_gate_invalid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_gated_r       <= '0;
+      win_log2_r        <= '0;
+      win_bypass_r      <= 1'b0;
+      closed_valid_r    <= 1'b0;
+      closed_gated_r    <= '0;
+      closed_win_log2_r <= '0;
+      closed_bypass_r   <= 1'b0;
+      closed_apply_r    <= 1'b0;
+      closed_tracking_r <= 1'b0;
+    end else begin
+      if (tag_r.wstart) begin
+        win_gated_r  <= WORD_CNT_W'(gate);
+        win_log2_r   <= i_win_log2;
+        win_bypass_r <= tag_r.bypass;
+      end else if (in_window_r) begin
+        win_gated_r  <= win_gated_r + WORD_CNT_W'(gate);
+        win_bypass_r <= win_bypass_r | tag_r.bypass;
+      end
+
+      if (tag_r.wstart && in_window_r) begin
+        closed_valid_r    <= 1'b1;
+        closed_gated_r    <= win_gated_r;
+        closed_win_log2_r <= win_log2_r;
+        closed_bypass_r   <= win_bypass_r;
+        closed_apply_r    <= tag_r.apply;
+        closed_tracking_r <= tag_r.tracking;
+      end else if (snap_r) begin
+        closed_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // fold decision, registered so that the wide window muxes are driven from a flop
+  logic pass_blk_r;
+  logic pass_before_r;
+  logic fold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_blk_r    <= 1'b0;
+      pass_before_r <= 1'b0;
+      fold_r        <= 1'b0;
+      snap_r        <= 1'b0;
+    end else begin
+      if (i_blk_verdict_valid) begin
+        pass_before_r <= pass_blk_r;
+        pass_blk_r    <= i_blk_pass;
+      end
+      fold_r <= i_blk_verdict_valid & pass_before_r & pass_blk_r & i_blk_pass;
+      snap_r <= i_blk_verdict_valid & out_win_first_r & prev_valid_r;
+    end
+  end
+
+
+  // window sums
+  win_sums_t                  win_r      [NUM_CH];
+  win_sums_t                  win_folded [NUM_CH];
+  logic      [WORD_CNT_W-1:0] win_cnt_r;
+  logic      [WORD_CNT_W-1:0] cnt_folded;
+  logic                       win_sat_r;
+  logic                       sat_any;
+
+  always_comb begin
+    sat_any = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [ACC_W:0] s2_sum;
+      logic [ACC_W:0] x_sum;
+      s2_sum = sat_add(win_r[c].s2, prev_r[c].s2);
+      x_sum  = sat_add(win_r[c].x, prev_r[c].x);
+      if (fold_r) begin
+        win_folded[c].s1  = win_r[c].s1 + ACC_W'(prev_r[c].s1);
+        win_folded[c].alt = win_r[c].alt + ACC_W'(prev_r[c].alt);
+        win_folded[c].s2  = s2_sum[ACC_W-1:0];
+        win_folded[c].x   = x_sum[ACC_W-1:0];
+        sat_any           = sat_any | s2_sum[ACC_W] | x_sum[ACC_W];
+      end else begin
+        win_folded[c] = win_r[c];
+      end
+    end
+    cnt_folded = win_cnt_r + (fold_r ? WORD_CNT_W'(prev_cnt_r) : '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        win_r[c] <= '0;
+      end
+      win_cnt_r <= '0;
+      win_sat_r <= 1'b0;
+    end else if (snap_r) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        win_r[c] <= '0;
+      end
+      win_cnt_r <= '0;
+      win_sat_r <= 1'b0;
+    end else begin
+      win_r     <= win_folded;
+      win_cnt_r <= cnt_folded;
+      win_sat_r <= win_sat_r | sat_any;
+    end
+  end
+
+  // snapshot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_snap_valid    <= 1'b0;
+      o_snap_s1       <= '0;
+      o_snap_alt      <= '0;
+      o_snap_s2       <= '0;
+      o_snap_x        <= '0;
+      o_snap_cnt      <= '0;
+      o_snap_gated    <= '0;
+      o_snap_win_log2 <= '0;
+      o_snap_sat      <= 1'b0;
+      o_snap_bypass   <= 1'b0;
+      o_snap_apply    <= 1'b0;
+      o_snap_tracking <= 1'b0;
+      o_win_count     <= '0;
+      o_acc_sat       <= 1'b0;
+    end else begin
+      o_snap_valid <= snap_r;
+      o_acc_sat    <= sat_any;
+      if (snap_r) begin
+        for (int c = 0; c < NUM_CH; c++) begin
+          o_snap_s1[c]  <= win_folded[c].s1;
+          o_snap_alt[c] <= win_folded[c].alt;
+          o_snap_s2[c]  <= win_folded[c].s2;
+          o_snap_x[c]   <= win_folded[c].x;
+        end
+        o_snap_cnt      <= cnt_folded;
+        o_snap_gated    <= closed_gated_r;
+        o_snap_win_log2 <= closed_win_log2_r;
+        o_snap_sat      <= win_sat_r | sat_any;
+        o_snap_bypass   <= closed_bypass_r;
+        o_snap_apply    <= closed_apply_r;
+        o_snap_tracking <= closed_tracking_r;
+        o_win_count     <= o_win_count + 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  localparam int BLK_VERDICT_MAX = 48;
+  localparam logic signed [BLK_S1_W:0] S1_BOUND = (BLK_S1_W + 1)'(1) <<< (BLK_S1_W - 1);
+  localparam logic signed [BLK_S2_W:0] S2_BOUND = (BLK_S2_W + 1)'(1) <<< (BLK_S2_W - 2);
+
+  int   since_done_r;
+  logic done_seen_r;
+  int   verdict_wait_r;
+  logic blk_in_range;
+  logic win_s2_positive;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_done_r   <= 0;
+      done_seen_r    <= 1'b0;
+      verdict_wait_r <= 0;
+    end else begin
+      since_done_r <= o_blk_done ? 1 : since_done_r + 1;
+      done_seen_r  <= done_seen_r | o_blk_done;
+      if (o_blk_done) begin
+        verdict_wait_r <= 1;
+      end else if (i_blk_verdict_valid) begin
+        verdict_wait_r <= 0;
+      end else if (verdict_wait_r != 0) begin
+        verdict_wait_r <= verdict_wait_r + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    blk_in_range = (o_blk_cnt <= BLK_CNT_W'(BLK_WORDS));
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic signed [BLK_S1_W:0] s1;
+      logic signed [BLK_S1_W:0] alt;
+      logic signed [BLK_S2_W:0] s2;
+      logic signed [BLK_S2_W:0] x;
+      s1  = (BLK_S1_W + 1)'($signed(o_blk_s1[c]));
+      alt = (BLK_S1_W + 1)'($signed(o_blk_alt[c]));
+      s2  = (BLK_S2_W + 1)'($signed(o_blk_s2[c]));
+      x   = (BLK_S2_W + 1)'($signed(o_blk_x[c]));
+      blk_in_range &= (s1 >= -S1_BOUND) && (s1 <= S1_BOUND);
+      blk_in_range &= (alt >= -S1_BOUND) && (alt <= S1_BOUND);
+      blk_in_range &= (s2 >= 0) && (s2 <= S2_BOUND);
+      blk_in_range &= (x >= -S2_BOUND) && (x <= S2_BOUND);
+    end
+  end
+
+  a_blk_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_blk_done && done_seen_r |-> since_done_r == BLK_WORDS);
+
+  a_wstart_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_r.wstart && in_window_r |-> slot_r == BLK_WORDS_LOG2'(BLK_WORDS - 1));
+
+  a_blk_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_blk_done |=> !o_blk_done);
+
+  a_verdict_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_blk_verdict_valid |-> verdict_wait_r != 0);
+
+  a_verdict_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_wait_r <= BLK_VERDICT_MAX);
+
+  a_verdict_before_next_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_blk_done |-> verdict_wait_r == 0);
+
+  a_snap_after_last_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snap_r |-> closed_valid_r);
+
+  a_one_window_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_r.wstart && in_window_r |-> !closed_valid_r || snap_r);
+
+  always_comb begin
+    win_s2_positive = 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      win_s2_positive &= !win_r[c].s2[ACC_W-1] && !o_snap_s2[c][ACC_W-1];
+    end
+  end
+
+  a_win_s2_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) win_s2_positive);
+
+  a_sums_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_blk_done |-> blk_in_range);
+`endif
+
+endmodule
