@@ -191,7 +191,8 @@ Qualifier
 ``tic_qual`` gates words, judges blocks and judges windows.
 
 A word slot is accepted if it and the slots before and after it are valid and
-carry no overrange flag. It is invalid-gated if it is not accepted and any of
+carry no overrange flag. A word carries an overrange flag when any of its 16
+lanes does. It is invalid-gated if it is not accepted and any of
 the three is invalid. Because whole words are gated, every channel keeps the
 same sample count.
 
@@ -218,6 +219,13 @@ S1 squared, ``A2`` the sum of A squared and ``XB`` the sum of X:
      - ``XB * 2^16 > RHO_DC_TH * PB``
    * - near fs/2
      - ``-XB * 2^16 > RHO_NYQ_TH * PB``
+
+POW_MIN, TONE_TH, RHO_DC_TH and RHO_NYQ_TH are read while a block is judged,
+and MIN_FILL and GATE_MAX when the snapshot is taken, so firmware changes them
+between blocks and windows, not in the middle of one. The gated-word and bypass
+records of a window count every word slot, valid or not, from the first window
+start after reset. The window verdict, its reasons and the block reasons hold
+their values until the next verdict.
 
 A tone at ``k fs / NUM_CH`` is constant within every sub-ADC and one at an odd
 multiple of ``fs / (2 NUM_CH)`` alternates, so each falls on its own images and
