@@ -342,25 +342,26 @@ W1S write one to set.
      - STEP
      - [3:0] KO, [11:8] KG, [19:16] KS, [28:24] KL
      - RW
-     - see :doc:`microarchitecture`
-     - loop steps 2^-k and leakage shift (KL 0 turns leakage off)
+     - KO 4, KG 4, KS 4, KL 0
+     - loop steps 2^-k and leakage shift (KL 0 turns leakage off), see
+       :doc:`loop`
    * - 0x024
      - CONV_OFF
      - [15:0]
      - RW
-     - 512
+     - 4096
      - convergence threshold of an offset update, loop-state units
    * - 0x028
      - CONV_GAIN
      - [15:0]
      - RW
-     - 1024
+     - 8192
      - convergence threshold of a gain update, loop-state units
    * - 0x02C
      - CONV_SKEW
      - [15:0]
      - RW
-     - 256
+     - 512
      - convergence threshold of a skew update, loop-state units
    * - 0x030
      - CONV_WIN
@@ -589,6 +590,8 @@ taken in that same cycle sees the value from before the write.
      - the apply wins and the loop result is discarded
    * - reset and a pending apply or loop result
      - both are discarded
+   * - a window start while the loop engine runs
+     - the result of that run is discarded at the next swap
 
 Reading several registers that describe one window can straddle a swap or a
 snapshot. Firmware reads EPOCH or WIN_COUNT before and after and reads again

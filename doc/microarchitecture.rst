@@ -140,12 +140,17 @@ The banks hold, per channel:
      - values applied to the stream
      - 14, 16, 13
 
-The active value of a loop result is ``floor((state + 2^9) / 2^10)``. An
+The active value of a loop result is ``floor((state + 2^9) / 2^10)``, clamped
+to the field, because the top 512 state codes would otherwise round one past
+it. An
 override sets the loop state to the foreground value times 2^10. The swap
 rules of :doc:`interface` decide which of these, if any, takes effect in a
 window's first cycle. ``tic_coef`` records the loop enables when ``tic_loop``
 starts its engine and marks the result cancelled if any recorded enable is
-cleared, or the mode leaves tracking, before the swap.
+cleared, or the mode leaves tracking, before the swap. The mode is checked from
+the start cycle itself and the enables from the cycle after it. A window start
+between the engine's start and its done also cancels the result, because the
+loop state it was built on may have changed.
 
 Statistics
 ----------

@@ -5,6 +5,7 @@ rtl/tic_ingest.sv
 rtl/tic_diff.sv
 rtl/tic_stats.sv
 rtl/tic_qual.sv
+rtl/tic_loop_recip.sv
 rtl/tic_loop.sv
 rtl/tic_regs.sv
 rtl/tic_top.sv

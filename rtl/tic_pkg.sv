@@ -72,14 +72,14 @@ package tic_pkg;
   } word_tag_t;
 
   typedef struct packed {
-    logic [3:0] ko;
-    logic [3:0] kg;
-    logic [3:0] ks;
-    logic [4:0] kl;
+    logic [3:0]  ko;
+    logic [3:0]  kg;
+    logic [3:0]  ks;
+    logic [4:0]  kl;
     logic [15:0] conv_off;
     logic [15:0] conv_gain;
     logic [15:0] conv_skew;
-    logic [7:0] conv_windows;
+    logic [7:0]  conv_windows;
   } loop_cfg_t;
 
   typedef struct packed {
@@ -87,8 +87,8 @@ package tic_pkg;
     logic [15:0] tone_th;
     logic [15:0] rho_dc_th;
     logic [15:0] rho_nyq_th;
-    logic [7:0] gate_max;
-    logic [7:0] min_fill;
+    logic [7:0]  gate_max;
+    logic [7:0]  min_fill;
   } qual_cfg_t;
 
   // block verdict reasons
@@ -111,13 +111,13 @@ package tic_pkg;
   localparam int WR_W = 6;
 
   // reset values
-  localparam logic [3:0] KO_RESET = 4'd2;
-  localparam logic [3:0] KG_RESET = 4'd2;
-  localparam logic [3:0] KS_RESET = 4'd2;
+  localparam logic [3:0] KO_RESET = 4'd4;
+  localparam logic [3:0] KG_RESET = 4'd4;
+  localparam logic [3:0] KS_RESET = 4'd4;
   localparam logic [4:0] KL_RESET = 5'd0;
-  localparam logic [15:0] CONV_OFF_RESET = 16'd512;
-  localparam logic [15:0] CONV_GAIN_RESET = 16'd1024;
-  localparam logic [15:0] CONV_SKEW_RESET = 16'd256;
+  localparam logic [15:0] CONV_OFF_RESET = 16'd4096;
+  localparam logic [15:0] CONV_GAIN_RESET = 16'd8192;
+  localparam logic [15:0] CONV_SKEW_RESET = 16'd512;
   localparam logic [7:0] CONV_WINDOWS_RESET = 8'd8;
   localparam logic [23:0] POW_MIN_RESET = 24'd64;
   localparam logic [15:0] TONE_TH_RESET = 16'd19661;
