@@ -552,6 +552,11 @@ value in the first access cycle.
 * a write whose resulting field value is illegal (MODE 3, WIN_LOG2 outside 12
   to 24, CONV_WIN 0, a foreground value beyond its clamp).
 
+An access cycle counts only after its own setup cycle. A transfer cut off by
+reset gets no response, and the master starts again with a setup cycle. A read
+that returns ``o_pslverr`` returns zero data. FG registers read back their
+field zero-extended, while ACT registers are sign-extended.
+
 A write merges ``i_pwdata`` into the register byte by byte under ``i_pstrb``,
 and the legality check applies to the merged value. ``i_pstrb`` of a read and
 ``i_pprot`` are ignored. W1C and W1S bits act only on strobed bytes.

@@ -1,0 +1,37 @@
+[tasks]
+latency
+spacing
+swap
+swap_window
+regs
+
+[options]
+mode prove
+timeout 1800
+
+[engines]
+abc pdr
+
+[script]
+latency: read_slang -D FV_LATENCY -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
+spacing: read_slang -D FV_SPACING -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
+swap: read_slang -D FV_SWAP -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
+swap_window: read_slang -D FV_SWAP -D FV_WSTART_FREE -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
+regs: read_slang -D FORMAL -D SYNTHESIS rtl/tic_pkg.sv rtl/tic_regs.sv formal/tic_fv_regs.sv --top tic_fv_regs
+regs: prep -top tic_fv_regs
+~regs: hierarchy -top tic_fv_top
+~regs: cutpoint -blackbox
+swap_window: cutpoint w:u_dut.u_coef.wstart_r
+~regs: prep -top tic_fv_top
+memory_map
+
+[files]
+rtl ../rtl
+formal/tic_fv.f tic_fv.f
+formal/tic_fv_latency.sv tic_fv_latency.sv
+formal/tic_fv_swap_coef.sv tic_fv_swap_coef.sv
+formal/tic_fv_swap_ingest.sv tic_fv_swap_ingest.sv
+formal/tic_fv_swap_diff.sv tic_fv_swap_diff.sv
+formal/tic_fv_bind.sv tic_fv_bind.sv
+formal/tic_fv_top.sv tic_fv_top.sv
+formal/tic_fv_regs.sv tic_fv_regs.sv
