@@ -107,11 +107,16 @@ void EstEnv::observe(const CycleIo& io) {
     runs.clear();
     swaps.clear();
     verdicts.clear();
+    starts_.clear();
     pipe_.assign(kLatency, HeadTag());
     synced_ = true;
     return;
   }
   if (!synced_) return;
+
+  // a result is cancelled by clearing an enable it started with, seen from the cycle after the
+  // start and before the swap decision of the same cycle
+  if (engine_watch_ && coef.result_pending() && (engine_en_ & ~loop_en()) != 0) coef.cancel();
 
   // swap decision and tag at the head, with the registers from before this cycle's write
   if (head.count() == 0) {
@@ -153,27 +158,36 @@ void EstEnv::observe(const CycleIo& io) {
     const WindowVerdict& v = stats.windows[i];
     verdicts.push_back(v);
     if (v.eligible) {
-      Run r;
-      r.window = v.window;
-      r.cycle = io.cycle;
-      r.state_before = coef.state;
-      r.run = loop.run(v.snap, coef.state, loop_cfg(), loop_en());
-      coef.post_result(r.run.result);
-      runs.push_back(r);
-      engine_en_ = loop_en();
-      engine_watch_ = true;
+      if (engine_delay == 0)
+        start_engine(v, io.cycle);
+      else
+        starts_.emplace_back(io.cycle + engine_delay, v);
     }
   }
   stats.windows.clear();
   while (stats.blocks.size() > 4096) stats.blocks.pop_front();
-
-  // a result is cancelled by leaving tracking or clearing an enable it started with
-  if (engine_watch_ && coef.result_pending()) {
-    if (mode() != TIC_MODE_TRACKING || (engine_en_ & ~loop_en()) != 0) coef.cancel();
+  while (!starts_.empty() && starts_.front().first <= io.cycle) {
+    start_engine(starts_.front().second, io.cycle - engine_delay);
+    starts_.pop_front();
   }
+
+  // leaving tracking cancels from the start cycle itself
+  if (engine_watch_ && coef.result_pending() && mode() != TIC_MODE_TRACKING) coef.cancel();
 
   if (io.apb.psel && io.apb.penable && io.apb.pwrite && io.pready)
     write_done(io.apb, io.pslverr, io.cycle);
+}
+
+void EstEnv::start_engine(const WindowVerdict& v, uint64_t verdict_cycle) {
+  Run r;
+  r.window = v.window;
+  r.cycle = verdict_cycle;
+  r.state_before = coef.state;
+  r.run = loop.run(v.snap, coef.state, loop_cfg(), loop_en());
+  coef.post_result(r.run.result);
+  runs.push_back(r);
+  engine_en_ = loop_en();
+  engine_watch_ = true;
 }
 
 void EstEnv::write_done(const ApbPins& pins, bool slverr, uint64_t cycle) {

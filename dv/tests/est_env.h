@@ -5,6 +5,7 @@
 #include <deque>
 #include <functional>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "adc_model.h"
@@ -55,10 +56,15 @@ class EstEnv {
   // checks made in the observer that failed
   unsigned errors = 0;
 
+  // cycles from the model's verdict to the engine start, where the engine
+  // samples the enables; 0 samples them in the verdict cycle
+  uint64_t engine_delay = 0;
+
  private:
   void observe(const CycleIo& io);
   void write_done(const ApbPins& pins, bool slverr, uint64_t cycle);
   void reset_shadow();
+  void start_engine(const WindowVerdict& v, uint64_t verdict_cycle);
 
   Tb& tb_;
   int observer_;
@@ -73,6 +79,7 @@ class EstEnv {
   std::vector<uint32_t> fg_[3];
   unsigned engine_en_ = 0;
   bool engine_watch_ = false;
+  std::deque<std::pair<uint64_t, WindowVerdict>> starts_;
 };
 
 // one converter word per cycle into the stream

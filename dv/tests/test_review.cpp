@@ -1,0 +1,589 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "est_env.h"
+#include "est_usecase.h"
+#include "scoreboard.h"
+#include "tic_regs.h"
+
+namespace tic {
+
+namespace {
+
+// 1% of the requirement's ranges, in register units
+constexpr int64_t kHoldOff = 82;
+constexpr int64_t kHoldGain = 157;
+constexpr int64_t kHoldSkew = 13;
+
+// cycles from o_loop_start to o_loop_done at NUM_CH 8
+constexpr uint64_t kLoopRun8 = 173;
+
+// steps to the next window start; the cycle about to be driven starts it
+uint64_t next_window(Tb& tb, EstEnv& env) {
+  tb.step();
+  while (env.head.count() != 0) tb.step();
+  return tb.cycle();
+}
+
+// steps until the head is at the given fraction of its window
+void to_fraction(Tb& tb, EstEnv& env, double fraction) {
+  const uint64_t at = static_cast<uint64_t>(fraction * static_cast<double>(env.head.length()));
+  tb.step();
+  while (env.head.count() != at) tb.step();
+}
+
+// one CTRL write that completes in cycle t
+void ctrl_at(Tb& tb, uint64_t t, unsigned mode, unsigned enables) {
+  const ApbResult r =
+      tb.apb_write(TIC_REG_CTRL, (mode & 3u) | ((enables & 7u) << 4), 0xF, tb.write_idle_for(t));
+  TIC_REQUIRE(!r.slverr && r.cycle == t, "CTRL write completed in cycle %llu, wanted %llu",
+              static_cast<unsigned long long>(r.cycle), static_cast<unsigned long long>(t));
+}
+
+bool same_bank(const CoefBank& a, const CoefBank& b, int nc) {
+  for (int c = 0; c < nc; ++c)
+    if (a.off[c] != b.off[c] || a.gain[c] != b.gain[c] || a.skew[c] != b.skew[c]) return false;
+  return true;
+}
+
+bool same_off(const CoefBank& a, const CoefBank& b, int nc) {
+  for (int c = 0; c < nc; ++c)
+    if (a.off[c] != b.off[c]) return false;
+  return true;
+}
+
+// ACT_* against the model, returned for the categorical checks
+ActBank act_checked(Tb& tb, EstEnv& env, const char* where) {
+  const ActBank a = read_active_bank(tb);
+  TIC_CHECK(a.ok, "%s: EPOCH kept changing during the ACT_* reads", where);
+  TIC_CHECK(a.epoch == env.coef.epoch, "%s: EPOCH %u, model %u", where, a.epoch, env.coef.epoch);
+  int bad = 0;
+  for (int c = 0; c < tb.num_ch() && bad < 2; ++c) {
+    if (a.bank.off[c] != env.coef.active.off[c] || a.bank.gain[c] != env.coef.active.gain[c] ||
+        a.bank.skew[c] != env.coef.active.skew[c]) {
+      ++bad;
+      TIC_CHECK(false, "%s: ch %d ACT off/gain/skew %lld/%lld/%lld, model %lld/%lld/%lld", where,
+                c, static_cast<long long>(a.bank.off[c]), static_cast<long long>(a.bank.gain[c]),
+                static_cast<long long>(a.bank.skew[c]),
+                static_cast<long long>(env.coef.active.off[c]),
+                static_cast<long long>(env.coef.active.gain[c]),
+                static_cast<long long>(env.coef.active.skew[c]));
+    }
+  }
+  return a;
+}
+
+// what a window start did to the active bank
+enum Outcome { kDiscarded, kTakenNoOffset, kTakenFull, kOther };
+
+const char* outcome_name(Outcome o) {
+  switch (o) {
+    case kDiscarded:
+      return "discarded";
+    case kTakenNoOffset:
+      return "taken without offset";
+    case kTakenFull:
+      return "taken";
+    default:
+      return "other";
+  }
+}
+
+Outcome classify(const ActBank& before, const ActBank& after, int nc) {
+  if (after.epoch == before.epoch)
+    return same_bank(before.bank, after.bank, nc) ? kDiscarded : kOther;
+  if (after.epoch != before.epoch + 1) return kOther;
+  return same_off(before.bank, after.bank, nc) ? kTakenNoOffset : kTakenFull;
+}
+
+// offsets that keep moving, so every loop result changes ACT_OFF; the rate is per stream sample
+void drifting_offsets(AdcModel& adc, double per_window_lsb, uint64_t window_samples) {
+  for (int c = 0; c < adc.num_ch(); ++c) {
+    const double s = (c % 2 == 0) ? 1.0 : -1.0;
+    adc.channel(c).offset_lsb = 18.0 * s;
+    adc.channel(c).offset_rate = -s * per_window_lsb / static_cast<double>(window_samples);
+  }
+  adc.commit();
+}
+
+}  // namespace
+
+// tones between 0.41 fs and 0.47 fs after convergence: judged near fs/2, the bank holds
+TIC_TEST(review_nyquist_side, TIC_PERF | TIC_CFG_DEFAULT) {
+  const int nc = tb.num_ch();
+  const int tone_windows = 6;
+  tb.set_cycle_limit(kConvergeWords + 3 * (tone_windows + 6) * tb.window_cycles(12) + 400000);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  const double f0 = random_tone(tb);
+  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  adc.commit();
+  AdcSource src(tb, adc);
+  cold_start(tb);
+  run_words(tb, kConvergeWords - kFftWords);
+  const SpurResult warm = spur_now(tb, f0, "review_nyquist_side");
+  TIC_REQUIRE(warm.ok && warm.worst_dbfs < kSpurTarget, "not converged: %.2f dBFS",
+              warm.worst_dbfs);
+
+  const double tones[] = {0.47, 0.45, 0.41};
+  for (const double f : tones) {
+    const CoefBank before = env.coef.active;
+    const size_t from = env.swaps.size();
+    to_fraction(tb, env, 0.95);
+    adc.clear_signal();
+    adc.add_tone(f, tone_amplitude(tb.data_w()), 0.0);
+    adc.commit();
+    env.verdicts.clear();
+
+    // every verdict while the tone is present, in STATUS and in the model
+    int judged = 0;
+    int nyq = 0;
+    int eligible = 0;
+    for (int w = 0; w < tone_windows; ++w) {
+      const uint64_t end = tb.cycle() + tb.window_cycles(12);
+      while (tb.cycle() < end) {
+        tb.step();
+        if (env.verdicts.empty()) continue;
+        const WindowVerdict v = env.verdicts.front();
+        env.verdicts.pop_front();
+        tb.step(80);
+        const uint32_t status = est_read(tb, TIC_REG_STATUS);
+        TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons &&
+                      ((status & TIC_STATUS_ELIGIBLE) != 0) == v.eligible,
+                  "%.2f fs, window %llu: STATUS 0x%08x, model block reasons 0x%02x eligible %d",
+                  f, static_cast<unsigned long long>(v.window), status, v.blk_reasons,
+                  v.eligible);
+        // the first verdict covers the window the tone started in
+        if (judged++ == 0) continue;
+        if (TIC_STATUS_BLK_REASONS(status) & TIC_BR_RHO_NYQ) ++nyq;
+        if (status & TIC_STATUS_ELIGIBLE) ++eligible;
+      }
+    }
+    to_fraction(tb, env, 0.05);
+    adc.clear_signal();
+    adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+    adc.commit();
+    for (int w = 0; w < 3; ++w) to_fraction(tb, env, 0.0);
+    tb.step(64);
+
+    Moves m;
+    for (size_t i = from; i < env.swaps.size(); ++i)
+      widen(m, moves(env.swaps[i].active, before, nc));
+    check_active(tb, env, "review_nyquist_side");
+    figure("review_nyquist_side num_ch=%d freq=%.2f judged=%d near_fs2=%d eligible=%d "
+           "move_off=%lld move_gain=%lld move_skew=%lld",
+           nc, f, judged - 1, nyq, eligible, static_cast<long long>(m.off),
+           static_cast<long long>(m.gain), static_cast<long long>(m.skew));
+    TIC_CHECK(judged >= tone_windows - 1, "%.2f fs: only %d windows judged", f, judged);
+    // RHO_NYQ_TH stops tones above about 0.415 fs, so 0.41 fs is judged as normal input
+    if (f > 0.415)
+      TIC_CHECK(nyq == judged - 1 && eligible == 0,
+                "%.2f fs: near fs/2 in %d of %d windows, %d eligible", f, nyq, judged - 1,
+                eligible);
+    TIC_CHECK(m.off <= kHoldOff && m.gain <= kHoldGain && m.skew <= kHoldSkew,
+              "%.2f fs: moves off %lld gain %lld skew %lld, limits %lld %lld %lld", f,
+              static_cast<long long>(m.off), static_cast<long long>(m.gain),
+              static_cast<long long>(m.skew), static_cast<long long>(kHoldOff),
+              static_cast<long long>(kHoldGain), static_cast<long long>(kHoldSkew));
+  }
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+// one sub-ADC clips on isolated noise peaks: its offset must hold
+TIC_TEST(review_clipping_channel, TIC_PERF | TIC_CFG_DEFAULT) {
+  const int nc = tb.num_ch();
+  const int clip_ch = 3 % nc;
+  const uint64_t len = tb.window_cycles(12);
+  const int hold_windows = 48;
+  tb.set_cycle_limit(300 * len + (hold_windows + 8) * len);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(0.0, 0.005, kSkewRange);
+  adc.add_noise_band(0.02, 0.40, 0.15, 200);
+  adc.commit();
+  AdcSource src(tb, adc);
+
+  // a front-end limiter ahead of each sub-ADC's own offset, so only the +60 LSB channel can
+  // reach the top code
+  const int32_t top = tb.sample_max();
+  const int32_t limit = top - 47;
+  std::vector<int32_t> offset(nc);
+  for (int c = 0; c < nc; ++c) offset[c] = c == clip_ch ? 60 : tb.rand_int(-12, 12);
+  std::vector<uint64_t> flags(nc, 0);
+  src.override_word = [&](uint64_t, Word& w) {
+    w.ovr = 0;
+    for (int l = 0; l < kLanes; ++l) {
+      const int c = l % nc;
+      int32_t v = std::max(-limit, std::min(limit, w.s[l])) + offset[c];
+      if (v > top || v < -top - 1) {
+        v = std::max(-top - 1, std::min(top, v));
+        w.ovr |= static_cast<uint16_t>(1u << l);
+        ++flags[c];
+      }
+      w.s[l] = v;
+    }
+    return true;
+  };
+
+  cold_start(tb);
+  run_words(tb, 256 * len);
+  for (auto& f : flags) f = 0;
+  TIC_REQUIRE(est_read(tb, TIC_REG_STICKY_OVR) == 0, "overrange before the level was raised");
+
+  // raise the noise so the clipping channel sees a handful of flags per window
+  to_fraction(tb, env, 0.0);
+  const CoefBank before = env.coef.active;
+  const size_t from = env.swaps.size();
+  adc.clear_signal();
+  adc.add_noise_band(0.02, 0.40, 0.31, 200);
+  adc.commit();
+  env.verdicts.clear();
+  int eligible = 0;
+  int judged = 0;
+  int64_t worst = 0;
+  for (int w = 0; w < hold_windows; ++w) {
+    to_fraction(tb, env, 0.0);
+    while (!env.verdicts.empty()) {
+      eligible += env.verdicts.front().eligible ? 1 : 0;
+      ++judged;
+      env.verdicts.pop_front();
+    }
+  }
+  for (size_t i = from; i < env.swaps.size(); ++i)
+    worst = std::max<int64_t>(worst, std::llabs(env.swaps[i].active.off[clip_ch] -
+                                                 before.off[clip_ch]));
+  Moves others;
+  for (size_t i = from; i < env.swaps.size(); ++i) {
+    CoefBank a = env.swaps[i].active;
+    CoefBank b = before;
+    a.off[clip_ch] = b.off[clip_ch] = 0;
+    widen(others, moves(a, b, nc));
+  }
+  tb.step(64);
+  check_active(tb, env, "review_clipping_channel");
+  uint64_t other_flags = 0;
+  for (int c = 0; c < nc; ++c)
+    if (c != clip_ch) other_flags += flags[c];
+  const double per_window = static_cast<double>(flags[clip_ch]) / hold_windows;
+  figure("review_clipping_channel num_ch=%d flags_per_window=%.2f other_flags=%llu judged=%d "
+         "eligible=%d move_off=%lld final_off_change=%lld other_move_off=%lld",
+         nc, per_window, static_cast<unsigned long long>(other_flags), judged, eligible,
+         static_cast<long long>(worst),
+         static_cast<long long>(env.coef.active.off[clip_ch] - before.off[clip_ch]),
+         static_cast<long long>(others.off));
+  TIC_REQUIRE(other_flags == 0 && per_window >= 1.0 && per_window <= 16.0,
+              "stimulus: %.2f flags per window on the clipping channel, %llu on the others",
+              per_window, static_cast<unsigned long long>(other_flags));
+  TIC_CHECK(eligible >= hold_windows / 2, "only %d of %d windows eligible", eligible, judged);
+  TIC_CHECK(worst <= kHoldOff, "offset of channel %d moved by %lld units, limit %lld", clip_ch,
+            static_cast<long long>(worst), static_cast<long long>(kHoldOff));
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+// tracking through 2 us bursts every 10 us: silent blocks are excluded, the windows stay eligible
+TIC_TEST(review_pulsed_windows, TIC_CFG_DEFAULT) {
+  const unsigned win_log2 = 14;
+  const int windows = 8;
+  tb.set_cycle_limit((windows + 4) * tb.window_cycles(win_log2) + 20000);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  // small offsets, so the gaps between bursts are judged silent from the first window
+  adc.randomize(2.0, kGainRange, kSkewRange);
+  const double f0 = random_tone(tb);
+  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  adc.commit();
+  AdcSource src(tb, adc);
+  const uint64_t period = 3333;
+  const uint64_t burst = 667;
+  AdcModel quiet(tb.num_ch(), tb.data_w(), tb.seed() + 1);
+  for (int c = 0; c < tb.num_ch(); ++c) quiet.channel(c) = adc.channel(c);
+  quiet.commit();
+  src.override_word = [&quiet, period, burst](uint64_t cycle, Word& w) {
+    int32_t codes[AdcModel::kLanes];
+    uint16_t ovr = 0;
+    quiet.next_word(codes, &ovr);
+    if (cycle % period < burst) return false;
+    for (int l = 0; l < kLanes; ++l) w.s[l] = codes[l];
+    w.ovr = ovr;
+    return true;
+  };
+
+  cold_start(tb);
+  est_write(tb, TIC_REG_WINDOW, win_log2);
+  next_window(tb, env);
+  next_window(tb, env);
+  env.verdicts.clear();
+  const uint32_t epoch0 = est_read(tb, TIC_REG_EPOCH);
+
+  int judged = 0;
+  int eligible = 0;
+  int silent_eligible = 0;
+  int status_checked = 0;
+  while (judged < windows) {
+    tb.step();
+    if (env.verdicts.empty()) continue;
+    const WindowVerdict v = env.verdicts.front();
+    env.verdicts.pop_front();
+    ++judged;
+    if (v.eligible) ++eligible;
+    if (v.eligible && (v.blk_reasons & est::kBrSilence) != 0) ++silent_eligible;
+
+    // the verdict reaches STATUS within the qualifier's 48 cycles
+    tb.step(64);
+    const uint32_t status = est_read(tb, TIC_REG_STATUS);
+    const bool st_eligible = (status & TIC_STATUS_ELIGIBLE) != 0;
+    TIC_CHECK(st_eligible == v.eligible, "window %llu: STATUS ELIGIBLE %d, model %d",
+              static_cast<unsigned long long>(v.window), st_eligible, v.eligible);
+    TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons,
+              "window %llu: STATUS block reasons 0x%02x, model 0x%02x",
+              static_cast<unsigned long long>(v.window), TIC_STATUS_BLK_REASONS(status),
+              v.blk_reasons);
+    TIC_CHECK(TIC_STATUS_WIN_REASONS(status) == v.win_reasons,
+              "window %llu: STATUS window reasons 0x%02x, model 0x%02x",
+              static_cast<unsigned long long>(v.window), TIC_STATUS_WIN_REASONS(status),
+              v.win_reasons);
+    TIC_CHECK((status & TIC_STATUS_VERDICT_SEEN) != 0, "window %llu: VERDICT_SEEN low",
+              static_cast<unsigned long long>(v.window));
+    ++status_checked;
+  }
+  next_window(tb, env);
+  tb.step(64);
+  const uint32_t epoch1 = est_read(tb, TIC_REG_EPOCH);
+  check_active(tb, env, "review_pulsed_windows");
+
+  figure("review_pulsed_windows num_ch=%d win_log2=%u judged=%d eligible=%d "
+         "eligible_with_silent_blocks=%d swaps=%u",
+         tb.num_ch(), win_log2, judged, eligible, silent_eligible, epoch1 - epoch0);
+  TIC_CHECK(status_checked == windows, "STATUS checked for %d windows of %d", status_checked,
+            windows);
+  TIC_CHECK(eligible >= windows - 1, "only %d of %d windows eligible", eligible, windows);
+  TIC_CHECK(silent_eligible >= windows - 2,
+            "only %d eligible windows had silent blocks excluded", silent_eligible);
+  TIC_CHECK(epoch1 - epoch0 >= static_cast<uint32_t>(windows - 2), "EPOCH advanced by %u in %d windows",
+            epoch1 - epoch0, windows);
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+// a loop enable cleared before, at, during and after the engine's run
+TIC_TEST(review_enable_during_run, TIC_CFG_DEFAULT) {
+  const int nc = tb.num_ch();
+  const uint64_t len = tb.window_cycles(12);
+  tb.set_cycle_limit(160 * len);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  drifting_offsets(adc, 0.25, tb.window_cycles(12) * kLanes);
+  adc.add_tone(random_tone(tb), tone_amplitude(tb.data_w()), 0.4);
+  adc.commit();
+  AdcSource src(tb, adc);
+
+  // the engine's start cycle, found from when it samples the enables: OFF_EN low for two
+  // cycles around the start leaves the offsets alone and cancels nothing
+  cold_start(tb);
+  for (int w = 0; w < 4; ++w) next_window(tb, env);
+  uint64_t s = next_window(tb, env);
+  tb.step(len / 2);
+  TIC_REQUIRE(!env.runs.empty() && env.runs.back().cycle > s, "no loop run in a warm-up window");
+  const uint64_t verdict = env.runs.back().cycle - s;
+  TIC_REQUIRE(verdict > 100 && verdict + 300 < len, "model verdict at %llu of the window",
+              static_cast<unsigned long long>(verdict));
+
+  s = next_window(tb, env);
+  ActBank before = read_active_bank(tb);
+  std::vector<Outcome> pulse;
+  const uint64_t first = verdict - 4;
+  const uint64_t last = verdict + 56;
+  for (uint64_t t = first; t <= last; ++t) {
+    ctrl_at(tb, s + t, TIC_MODE_TRACKING, 6);
+    ctrl_at(tb, s + t + 2, TIC_MODE_TRACKING, 7);
+    s = next_window(tb, env);
+    const ActBank after = read_active_bank(tb);
+    pulse.push_back(classify(before, after, nc));
+    before = after;
+  }
+  int64_t low = -1;
+  int lows = 0;
+  for (size_t i = 0; i < pulse.size(); ++i) {
+    if (pulse[i] == kTakenNoOffset) {
+      if (low < 0) low = static_cast<int64_t>(i);
+      ++lows;
+    }
+  }
+  TIC_REQUIRE(low >= 0 && lows == 2,
+              "OFF_EN low for two cycles: %d placements left the offsets alone, expected 2", lows);
+  const uint64_t start = first + static_cast<uint64_t>(low) + 2;
+  for (size_t i = 0; i < pulse.size(); ++i) {
+    const uint64_t t = first + i;
+    const Outcome want = t + 2 < start ? kTakenFull : (t < start ? kTakenNoOffset : kDiscarded);
+    TIC_CHECK(pulse[i] == want, "OFF_EN low in cycles %llu and %llu of the window: %s, expected %s",
+              static_cast<unsigned long long>(t + 1), static_cast<unsigned long long>(t + 2),
+              outcome_name(pulse[i]), outcome_name(want));
+  }
+  TIC_CHECK(start > verdict && start <= verdict + 52,
+            "engine starts %llu cycles after the model's verdict, beyond the qualifier's 48",
+            static_cast<unsigned long long>(start - verdict));
+
+  // RESULT_PENDING rises with o_loop_done, 173 cycles after the start
+  s = next_window(tb, env);
+  tb.run_until(s + start + kLoopRun8 - 12);
+  int64_t seen = -1;
+  while (tb.cycle() < s + start + kLoopRun8 + 24) {
+    const ApbResult r = tb.apb_read(TIC_REG_STATUS);
+    if (r.data & TIC_STATUS_RESULT_PENDING) {
+      seen = static_cast<int64_t>(r.cycle - 1 - s);
+      break;
+    }
+  }
+  const uint64_t done = start + kLoopRun8;
+  figure("review_enable_during_run verdict=%llu start=%llu done=%llu pending_seen=%lld",
+         static_cast<unsigned long long>(verdict), static_cast<unsigned long long>(start),
+         static_cast<unsigned long long>(done), static_cast<long long>(seen));
+  TIC_CHECK(seen >= static_cast<int64_t>(done) && seen <= static_cast<int64_t>(done) + 4,
+            "RESULT_PENDING first read high in cycle %lld of the window, done expected in %llu",
+            static_cast<long long>(seen), static_cast<unsigned long long>(done));
+
+  // again from reset, with the model's engine started in the measured cycle
+  env.engine_delay = start - verdict;
+  cold_start(tb);
+  for (int w = 0; w < 5; ++w) next_window(tb, env);
+  struct Case {
+    const char* name;
+    uint64_t t;     // the clear completes in this cycle of window A
+    Outcome first;  // at the start of window B
+  };
+  const Case cases[] = {
+      {"early in the window", 20, kTakenNoOffset},
+      {"cycle before the start", start - 1, kTakenNoOffset},
+      {"start cycle", start, kDiscarded},
+      {"during the run", start + 80, kDiscarded},
+      {"done cycle", done, kDiscarded},
+      {"after done", done + 1, kDiscarded},
+      {"late in the window", len - 200, kDiscarded},
+      {"last cycle of the window", len - 1, kDiscarded},
+      {"next window start", len, kTakenFull},
+  };
+  for (const Case& k : cases) {
+    // window A: the engine runs on the previous window; the clear lands at t
+    s = next_window(tb, env);
+    ActBank a;
+    if (k.t >= 120) a = act_checked(tb, env, k.name);
+    ctrl_at(tb, s + k.t, TIC_MODE_TRACKING, 6);
+    if (k.t < 120) a = act_checked(tb, env, k.name);
+
+    // window B: what the start of B took, then the run with OFF_EN clear
+    if (tb.cycle() < s + len) tb.run_until(s + len);
+    const ActBank b = act_checked(tb, env, k.name);
+    const Outcome got = classify(a, b, nc);
+    TIC_CHECK(got == k.first, "OFF_EN cleared in cycle %llu (%s): %s at the swap, expected %s",
+              static_cast<unsigned long long>(k.t), k.name, outcome_name(got),
+              outcome_name(k.first));
+    tb.run_until(s + 2 * len);
+    const ActBank c = act_checked(tb, env, k.name);
+    const Outcome held = classify(b, c, nc);
+    TIC_CHECK(held == kTakenNoOffset, "%s: the run with OFF_EN clear was %s at the next swap",
+              k.name, outcome_name(held));
+
+    // window C: enables back before its engine starts
+    write_ctrl(tb, TIC_MODE_TRACKING, 7);
+    TIC_REQUIRE(tb.cycle() < s + 2 * len + start - 10, "enables restored too late");
+  }
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+// foreground gains and skews whose mean removal goes past the clamp
+void override_mean_shift(Tb& tb) {
+  const int nc = tb.num_ch();
+  const uint64_t len = tb.window_cycles(12);
+  tb.set_cycle_limit(40 * len);
+  Scoreboard sb(tb);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.zero_mismatch();
+  const double f0 = random_tone(tb);
+  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.6);
+  adc.commit();
+  AdcSource src(tb, adc);
+
+  const int32_t gain_fg = 10486;
+  const int32_t skew_fg = 1311;
+  // small gain and skew steps keep the first result close to the mean-shifted foreground
+  tb.reset(4);
+  LoopCfg cfg = spec_loop_cfg();
+  cfg.kg = 8;
+  cfg.ks = 8;
+  write_loop_cfg(tb, cfg);
+  for (int c = 0; c < nc; ++c) {
+    const int32_t sign = c == nc - 1 ? -1 : 1;
+    est_write(tb, TIC_REG_FG_GAIN(c), static_cast<uint32_t>(sign * gain_fg) & 0xFFFFu);
+    est_write(tb, TIC_REG_FG_SKEW(c), static_cast<uint32_t>(sign * skew_fg) & 0x1FFFu);
+  }
+  est_write(tb, TIC_REG_APPLY, TIC_APPLY);
+  write_ctrl(tb, TIC_MODE_TRACKING, 7);
+
+  // the first loop result
+  const uint64_t limit = tb.cycle() + 8 * len;
+  while (tb.cycle() < limit &&
+         (env.swaps.empty() || env.swaps.back().kind != CoefModel::kResult))
+    tb.step();
+  TIC_REQUIRE(!env.swaps.empty() && env.swaps.back().kind == CoefModel::kResult,
+              "no loop result swapped in within 8 windows");
+  tb.step(8);
+  const ActBank a = act_checked(tb, env, "first loop swap");
+
+  // mean removal puts the last channel near -(2 - 2/NUM_CH) times its foreground value
+  const double shift = 2.0 - 2.0 / nc;
+  const double gain_expect = -gain_fg * shift;
+  const double skew_expect = -skew_fg * shift;
+  const int64_t gain_last = a.bank.gain[nc - 1];
+  const int64_t skew_last = a.bank.skew[nc - 1];
+  figure("review_override_mean_shift num_ch=%d act_gain_last=%lld expect_about=%.0f "
+         "act_skew_last=%lld expect_about=%.0f",
+         nc, static_cast<long long>(gain_last), gain_expect, static_cast<long long>(skew_last),
+         skew_expect);
+  TIC_CHECK(std::fabs(gain_last - gain_expect) < 0.02 * std::fabs(gain_expect),
+            "last channel ACT_GAIN %lld, about %.0f expected", static_cast<long long>(gain_last),
+            gain_expect);
+  TIC_CHECK(std::fabs(skew_last - skew_expect) < 0.03 * std::fabs(skew_expect),
+            "last channel ACT_SKEW %lld, about %.0f expected", static_cast<long long>(skew_last),
+            skew_expect);
+  TIC_CHECK(gain_last < -TIC_GAIN_CLAMP && skew_last < -TIC_SKEW_CLAMP,
+            "the last channel did not go past the clamps (%lld, %lld)",
+            static_cast<long long>(gain_last), static_cast<long long>(skew_last));
+  const uint32_t raw_gain = est_read(tb, TIC_REG_ACT_GAIN(nc - 1));
+  const uint32_t raw_skew = est_read(tb, TIC_REG_ACT_SKEW(nc - 1));
+  TIC_CHECK((raw_gain >> 15) == 0x1FFFFu && (raw_skew >> 12) == 0xFFFFFu,
+            "ACT_GAIN 0x%08x, ACT_SKEW 0x%08x of the last channel not sign-extended", raw_gain,
+            raw_skew);
+
+  // datapath model on the active bank over the next window
+  CoefSet set(nc);
+  for (int c = 0; c < nc; ++c) {
+    set.off[c] = static_cast<int32_t>(a.bank.off[c]);
+    set.gain[c] = static_cast<int32_t>(a.bank.gain[c]);
+    set.skew[c] = static_cast<int32_t>(a.bank.skew[c]);
+  }
+  sb.model().set_active(set, a.epoch);
+  write_ctrl(tb, TIC_MODE_FROZEN, 7);
+  const uint64_t compared = sb.data_compared();
+  const uint64_t mismatches = sb.mismatches();
+  tb.step(len);
+  const ActBank b = act_checked(tb, env, "after a frozen window");
+  TIC_CHECK(b.epoch == a.epoch, "EPOCH moved while frozen");
+  figure("review_override_mean_shift num_ch=%d words_compared=%llu mismatches=%llu", nc,
+         static_cast<unsigned long long>(sb.data_compared() - compared),
+         static_cast<unsigned long long>(sb.mismatches() - mismatches));
+  TIC_CHECK(sb.data_compared() - compared >= len - 64, "only %llu words compared",
+            static_cast<unsigned long long>(sb.data_compared() - compared));
+  TIC_CHECK(sb.mismatches() == mismatches, "%llu output mismatches against the datapath model",
+            static_cast<unsigned long long>(sb.mismatches() - mismatches));
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+TIC_TEST(review_override_mean_shift, TIC_CFG_DEFAULT | TIC_CFG_LARGE) { override_mean_shift(tb); }
+
+}  // namespace tic
