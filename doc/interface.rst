@@ -349,25 +349,25 @@ W1S write one to set.
      - CONV_OFF
      - [15:0]
      - RW
-     - 4096
+     - 16384
      - convergence threshold of an offset update, loop-state units
    * - 0x028
      - CONV_GAIN
      - [15:0]
      - RW
-     - 8192
+     - 32768
      - convergence threshold of a gain update, loop-state units
    * - 0x02C
      - CONV_SKEW
      - [15:0]
      - RW
-     - 512
+     - 4096
      - convergence threshold of a skew update, loop-state units
    * - 0x030
      - CONV_WIN
      - [7:0]
      - RW
-     - 8
+     - 48
      - consecutive eligible windows needed for CONVERGED; 0 is illegal
    * - 0x040
      - POW_MIN

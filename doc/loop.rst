@@ -378,28 +378,50 @@ step, and larger steps up to ``k = 2`` remain stable. Leakage is off by
 default (KL = 0), because it pulls every coefficient towards zero and leaves
 a residual of ``2^-KL`` of the correction in proportion to ``1/mu``.
 
-The default CONV thresholds correspond to an update at the default step that
-implies a residual error below 1% of the requirement's range (1.28 LSB,
-0.06% and 0.02%).
+The default CONV thresholds are set from the spur target of -72 dBFS for a
+-1 dBFS tone at ``DATA_W`` 12. A residual error ``x`` that the loop is still
+removing moves the state by ``mu x`` per run, so a run can only be quiet when
+the residual is below ``CONV_x / mu``. CONV_WIN is 48, three time constants at
+``mu = 1/16``, and the residual falls by a further factor of ``e^3`` (at
+least ``e^2.5`` for the skew loop) before CONVERGED rises. The table gives the
+largest residual left at that point and the worst image it can cause.
 
 .. list-table::
    :header-rows: 1
 
    * - Register
      - Default
-     - Residual at the default step
+     - Residual when CONVERGED rises
+     - Worst image
    * - CONV_OFF
-     - 4096
-     - 64 offset units, 1 LSB
+     - 16384
+     - 13100 offset units, 0.2 LSB
+     - -78 dBFS
    * - CONV_GAIN
-     - 8192
-     - 128 gain units, 0.05%
+     - 32768
+     - 26200 gain units, 0.01%
+     - -81 dBFS
    * - CONV_SKEW
-     - 512
-     - 8 / ``kappa`` skew units, at most 10
+     - 4096
+     - 7000 skew units, 0.01% of a sample period
+     - -72.5 dBFS at 0.40 fs
    * - CONV_WIN
-     - 8
-     - 
+     - 48
+     -
+     -
+
+The offset unit is tied to the input LSB, so the same spur margin needs
+CONV_OFF scaled by ``2^(DATA_W - 12)``, that is 4096 at ``DATA_W`` 10 and
+65535 at ``DATA_W`` 14.
+
+Steady updates that do not come from a residual are larger than the residual
+they leave. A coherent tone leaves a channel mean of alternating sign in
+every window, which moves the offset state by a full update and back, so the
+state error is about half an update. This is why the thresholds are not
+smaller. A tone within about 0.035 fs of a blind band still moves the offset
+by more than CONV_OFF at the default window, and broadband noise moves the
+skew state by more than CONV_SKEW at the default step, so CONVERGED stays low
+in both cases.
 
 Schedule
 --------

@@ -122,10 +122,10 @@ void DpModel::reset_state() {
   ctrl_ = TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN;
   window_ = 12;
   step_ = TIC_STEP_KO(4) | TIC_STEP_KG(4) | TIC_STEP_KS(4) | TIC_STEP_KL(0);
-  conv_off_ = 4096;
-  conv_gain_ = 8192;
-  conv_skew_ = 512;
-  conv_win_ = 8;
+  conv_off_ = 16384;
+  conv_gain_ = 32768;
+  conv_skew_ = 4096;
+  conv_win_ = 48;
   pow_min_ = 64;
   tone_th_ = 19661;
   rho_dc_th_ = 65208;
@@ -245,13 +245,13 @@ uint32_t DpModel::reset_value(uint32_t addr) const {
     case TIC_REG_STEP:
       return TIC_STEP_KO(4) | TIC_STEP_KG(4) | TIC_STEP_KS(4);
     case TIC_REG_CONV_OFF:
-      return 4096;
+      return 16384;
     case TIC_REG_CONV_GAIN:
-      return 8192;
+      return 32768;
     case TIC_REG_CONV_SKEW:
-      return 512;
+      return 4096;
     case TIC_REG_CONV_WIN:
-      return 8;
+      return 48;
     case TIC_REG_POW_MIN:
       return 64;
     case TIC_REG_TONE_TH:

@@ -17,8 +17,8 @@ namespace {
 
 // reset values of the registers the models follow
 constexpr uint32_t kCtrlReset = 0x70;
-constexpr uint32_t kStepReset = 0x00020202;
-constexpr uint32_t kConvReset[4] = {512, 1024, 256, 8};
+constexpr uint32_t kStepReset = 0x00040404;
+constexpr uint32_t kConvReset[4] = {16384, 32768, 4096, 48};
 constexpr uint32_t kQualReset[6] = {64, 19661, 65208, 55706, 128, 16};
 constexpr uint32_t kQualAddr[6] = {TIC_REG_POW_MIN,    TIC_REG_TONE_TH,  TIC_REG_RHO_DC_TH,
                                    TIC_REG_RHO_NYQ_TH, TIC_REG_GATE_MAX, TIC_REG_MIN_FILL};

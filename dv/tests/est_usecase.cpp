@@ -13,10 +13,10 @@ LoopCfg spec_loop_cfg() {
   c.kg = 4;
   c.ks = 4;
   c.kl = 0;
-  c.conv_off = 4096;
-  c.conv_gain = 8192;
-  c.conv_skew = 512;
-  c.conv_windows = 8;
+  c.conv_off = 16384;
+  c.conv_gain = 32768;
+  c.conv_skew = 4096;
+  c.conv_windows = 48;
   return c;
 }
 

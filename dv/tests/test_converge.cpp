@@ -155,6 +155,38 @@ TIC_TEST(converge_noise_cold, TIC_PERF) {
   probe_band(tb, adc, "converge_noise_cold", true);
 }
 
+// the same start with firmware lowering every step to 2^-6 after 96 windows and 2^-8 after 224
+TIC_TEST(converge_noise_cold_sched, TIC_PERF) {
+  tb.set_cycle_limit(kConvergeWords + 400000);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  adc.add_noise_band(0.02, 0.40, 0.25, 200);
+  AdcSource src(tb, adc);
+  cold_start(tb);
+  const uint64_t start = tb.cycle();
+  const uint64_t window_words = (uint64_t{1} << 12) * tb.num_ch() / kLanes;
+  const struct {
+    uint64_t window;
+    unsigned step;
+  } schedule[] = {{96, 6}, {224, 8}};
+  LoopCfg cfg = spec_loop_cfg();
+  for (const auto& s : schedule) {
+    run_words(tb, s.window * window_words - (tb.cycle() - start));
+    cfg.ko = s.step;
+    cfg.kg = s.step;
+    cfg.ks = s.step;
+    write_loop_cfg(tb, cfg);
+  }
+  run_words(tb, kConvergeWords - (tb.cycle() - start));
+  check_active(tb, env, "converge_noise_cold_sched");
+  TIC_CHECK(env.errors == 0, "converge_noise_cold_sched: %u observer checks failed", env.errors);
+  figure("converge_noise_cold_sched num_ch=%d data_w=%d converged_window=%lld", tb.num_ch(),
+         tb.data_w(), static_cast<long long>(first_converged(env)));
+  // self-noise of the skew estimate on broadband noise keeps this above the target
+  probe_band(tb, adc, "converge_noise_cold_sched", false);
+}
+
 // band-limited noise of four widths: converge, freeze, probe across the band
 TIC_TEST(converge_noise_bands, TIC_PERF) {
   tb.set_cycle_limit(4 * (kConvergeWords + 400000));
