@@ -261,12 +261,14 @@ Statistics are accumulated in blocks of ``2^8`` samples per channel, aligned to
 the window. Each block is judged by the qualifier, and a block contributes to
 its window's statistics only if it and both its neighbours (which can lie in
 the adjacent windows) pass. A block fails when it holds no accepted word, holds
-any overrange flag on a valid word, or is judged blind by one of the tests of
+more than 1/64 of its word slots with an overrange flag on a valid word, or is
+judged blind by one of the tests of
 :doc:`microarchitecture`: silence, a tone on its own images, or energy near DC
 or fs/2.
 
-A word is accepted only if it and both neighbours are valid and none of them
-carries an overrange flag. The snapshot of a window is taken once the first
+A word is accepted only if it and both neighbours are valid. An isolated
+overranged word is kept, because removing it would remove one channel's peaks
+and bias that channel's offset estimate. The snapshot of a window is taken once the first
 block of the next window has been judged. The window is eligible for a loop
 update only if all of these hold:
 

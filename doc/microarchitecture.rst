@@ -195,11 +195,11 @@ Qualifier
 
 ``tic_qual`` gates words, judges blocks and judges windows.
 
-A word slot is accepted if it and the slots before and after it are valid and
-carry no overrange flag. A word carries an overrange flag when any of its 16
-lanes does. It is invalid-gated if it is not accepted and any of
-the three is invalid. Because whole words are gated, every channel keeps the
-same sample count.
+A word slot is accepted if it and the slots before and after it are valid. It
+is invalid-gated if it is not accepted. Because whole words are gated, every
+channel keeps the same sample count. An overrange flag does not gate a word. A
+word carries an overrange flag when any of its 16 lanes does, and the block
+counts its valid word slots that do.
 
 A block is judged from its sums, with ``nb = cnt * 16 / NUM_CH`` the accepted
 samples per channel, ``PB`` the sum of S2 over channels, ``M2`` the sum of
@@ -213,7 +213,8 @@ S1 squared, ``A2`` the sum of A squared and ``XB`` the sum of X:
    * - empty
      - ``cnt = 0``
    * - overrange
-     - any valid word slot of the block carried an overrange flag
+     - more than ``BLK_WORDS / 64`` valid word slots (1, 2 or 4 at ``NUM_CH``
+       4, 8 and 16) carried an overrange flag
    * - silence
      - ``PB < POW_MIN * nb * NUM_CH``
    * - DC-class tone, ``k fs / NUM_CH``
@@ -236,9 +237,11 @@ A tone at ``k fs / NUM_CH`` is constant within every sub-ADC and one at an odd
 multiple of ``fs / (2 NUM_CH)`` alternates, so each falls on its own images and
 must be masked before any estimate is made. Near DC or fs/2 the channel means
 rotate slowly, which drags the offset loop as well as hiding skew, so every
-blind block is excluded from every sum. A block with any overrange is excluded
-whole, because dropping only the clipped words would remove one channel's peaks
-and bias its mean. The two correlation thresholds differ because the
+blind block is excluded from every sum. A burst of overrange makes its block
+blind, because long clipping biases every estimate. Isolated clipped words are
+kept, because excluding either the words or their block removes exactly the
+clipped channel's largest samples and lowers its mean, while the error of a
+sample clipped near full scale is small. The two correlation thresholds differ because the
 differentiator is an odd-length antisymmetric FIR whose gain falls to zero at
 fs/2, so a tone above 0.40 fs would pull the skew loop, while a tone at 0.02 fs
 (correlation 0.992) must pass.

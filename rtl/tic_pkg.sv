@@ -48,6 +48,9 @@ package tic_pkg;
   localparam int BLK_S2_W = 2 * S_W + BLOCK_LOG2;
   localparam int BLK_CNT_W = 9;
 
+  // a block with more overranged words than BLK_WORDS >> OVR_BLOCK_SHIFT is blind
+  localparam int OVR_BLOCK_SHIFT = 6;
+
   // loop engine
   localparam int LOOP_CYCLES_MAX = 512;
 
