@@ -79,32 +79,23 @@ module tic_qual
   // word gate
   logic valid_w_r;
   logic valid_prev_r;
-  logic ok_w_r;
-  logic ok_prev_r;
-  logic ok_next;
 
-  assign ok_next = i_tag.valid & ~|i_ovr;
-
-  // only the valid bit of the tag takes part in gating
-  logic unused_tag;
-  assign unused_tag = ^{i_tag.wstart, i_tag.bypass, i_tag.apply, i_tag.tracking};
+  // overrange is counted per block in tic_stats and never gates a word
+  logic unused_inputs;
+  assign unused_inputs = ^{i_ovr, i_tag.wstart, i_tag.bypass, i_tag.apply, i_tag.tracking};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_w_r    <= 1'b0;
       valid_prev_r <= 1'b0;
-      ok_w_r       <= 1'b0;
-      ok_prev_r    <= 1'b0;
     end else begin
       valid_w_r    <= i_tag.valid;
       valid_prev_r <= valid_w_r;
-      ok_w_r       <= ok_next;
-      ok_prev_r    <= ok_w_r;
     end
   end
 
-  assign o_accept = ok_prev_r & ok_w_r & ok_next;
-  assign o_gate_invalid = ~(valid_prev_r & valid_w_r & i_tag.valid);
+  assign o_accept = valid_prev_r & valid_w_r & i_tag.valid;
+  assign o_gate_invalid = ~o_accept;
 
   // block step counter
   logic              busy_r;
@@ -414,8 +405,18 @@ module tic_qual
   localparam int BLK_VERDICT_MAX = 48;
   localparam int WIN_VERDICT_MAX = 8;
 
-  int blk_wait_r;
-  int win_wait_r;
+  int         blk_wait_r;
+  int         win_wait_r;
+  logic [1:0] valid_hist_r;
+
+  // valid of the two slots before the current one, whatever their overrange
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_hist_r <= '0;
+    end else begin
+      valid_hist_r <= {valid_hist_r[0], i_tag.valid};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -439,8 +440,9 @@ module tic_qual
     end
   end
 
-  a_gate_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_accept && o_gate_invalid));
+  a_accept_three_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_accept == (&valid_hist_r && i_tag.valid));
 
   a_blk_idle_at_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -40,6 +40,10 @@ module tic_stats
   localparam int BLK_WORDS_LOG2 = BLOCK_LOG2 + CH_W - LANE_W;
   localparam int BLK_WORDS = 1 << BLK_WORDS_LOG2;
 
+  // overranged words a block can hold and still pass, the count stops one above
+  localparam int OVR_LIMIT = BLK_WORDS >> OVR_BLOCK_SHIFT;
+  localparam int OVR_CNT_W = $clog2(OVR_LIMIT + 2);
+
   // channel tree depth and lanes left after its first level
   localparam int TREE_LEVELS = 2;
   localparam int CTL_STAGES = TREE_LEVELS + 2;
@@ -244,8 +248,8 @@ module tic_stats
   blk_sums_t                 blk_acc_nxt       [NUM_CH];
   logic      [BLK_CNT_W-1:0] blk_cnt_r;
   logic      [BLK_CNT_W-1:0] blk_cnt_nxt;
-  logic                      blk_ovr_r;
-  logic                      blk_ovr_nxt;
+  logic      [OVR_CNT_W-1:0] blk_ovr_cnt_r;
+  logic      [OVR_CNT_W-1:0] blk_ovr_cnt_nxt;
   logic                      blk_win_first_r;
   logic                      blk_win_first_nxt;
 
@@ -266,8 +270,11 @@ module tic_stats
       blk_acc_nxt[c].s2  = base.s2 + add.s2;
       blk_acc_nxt[c].x   = base.x + add.x;
     end
-    blk_cnt_nxt       = (ctl_chan.blk_first ? '0 : blk_cnt_r) + BLK_CNT_W'(ctl_chan.accept);
-    blk_ovr_nxt       = (ctl_chan.blk_first ? 1'b0 : blk_ovr_r) | ctl_chan.ovr;
+    blk_cnt_nxt     = (ctl_chan.blk_first ? '0 : blk_cnt_r) + BLK_CNT_W'(ctl_chan.accept);
+    blk_ovr_cnt_nxt = ctl_chan.blk_first ? '0 : blk_ovr_cnt_r;
+    if (ctl_chan.ovr && blk_ovr_cnt_nxt <= OVR_CNT_W'(OVR_LIMIT)) begin
+      blk_ovr_cnt_nxt = blk_ovr_cnt_nxt + 1'b1;
+    end
     blk_win_first_nxt = ctl_chan.blk_first ? ctl_chan.win_first : blk_win_first_r;
   end
 
@@ -282,7 +289,6 @@ module tic_stats
   always_ff @(posedge i_clk) begin
     blk_acc_r       <= blk_acc_nxt;
     blk_cnt_r       <= blk_cnt_nxt;
-    blk_ovr_r       <= blk_ovr_nxt;
     blk_win_first_r <= blk_win_first_nxt;
     if (ctl_chan.blk_last) begin
       for (int c = 0; c < NUM_CH; c++) begin
@@ -297,7 +303,15 @@ module tic_stats
       end
       prev_cnt_r <= o_blk_cnt;
       o_blk_cnt  <= blk_cnt_nxt;
-      o_blk_ovr  <= blk_ovr_nxt;
+      o_blk_ovr  <= (blk_ovr_cnt_nxt > OVR_CNT_W'(OVR_LIMIT));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_ovr_cnt_r <= '0;
+    end else begin
+      blk_ovr_cnt_r <= blk_ovr_cnt_nxt;
     end
   end
 
@@ -487,6 +501,8 @@ module tic_stats
   int   verdict_wait_r;
   logic blk_in_range;
   logic win_s2_positive;
+  int   ovr_words_r;
+  int   ovr_words_blk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -523,6 +539,26 @@ module tic_stats
       blk_in_range &= (x >= -S2_BOUND) && (x <= S2_BOUND);
     end
   end
+
+  // unsaturated count of overranged valid words, from the word stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ovr_words_r     <= 0;
+      ovr_words_blk_r <= 0;
+    end else if (started) begin
+      ovr_words_r <= (slot == '0 ? 0 : ovr_words_r) + int'(tag_r.valid && ovr_any_r);
+      if (slot == BLK_WORDS_LOG2'(BLK_WORDS - 1)) begin
+        ovr_words_blk_r <= ovr_words_r + int'(tag_r.valid && ovr_any_r);
+      end
+    end
+  end
+
+  a_blk_ovr_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_blk_done |-> o_blk_ovr == (ovr_words_blk_r > BLK_WORDS / 64));
+
+  a_ovr_count_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(blk_ovr_cnt_r) <= OVR_LIMIT + 1);
 
   a_blk_on_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
