@@ -1,0 +1,116 @@
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := all
+
+INFRA_BUILD := build/infra
+SYN_BUILD := build/syn
+PYTHON ?= python3
+YOSYS := env -u TMPDIR yosys
+RTL_SV := $(wildcard rtl/*.sv)
+
+# parameter sets as NUM_CH-DATA_W-DIFF_TAPS
+CI_SETS := 8-12-15 4-10-7 16-14-23
+SWEEP_SETS := 8-10-15 8-11-15 8-12-15 8-13-15 8-14-15 8-12-7 8-12-23 4-12-15 16-12-15
+
+param = $(word $(1),$(subst -, ,$*))
+VERILATOR_PARAMS = -GNUM_CH=$(call param,1) -GDATA_W=$(call param,2) -GDIFF_TAPS=$(call param,3)
+SLANG_WARN := -Werror -Wunassigned-variable -Winferred-latch
+SLANG_PARAMS = -G NUM_CH=$(call param,1) -G DATA_W=$(call param,2) -G DIFF_TAPS=$(call param,3)
+
+.SECONDARY:
+
+.PHONY: all lint lint-format lint-verible elab test coef sweep perf formal coverage mutants synth pnr clean
+
+all: lint elab test
+
+# lint
+lint: $(addprefix lint-set-,$(CI_SETS)) lint-format lint-verible
+
+lint-set-%:
+	@mkdir -p $(INFRA_BUILD)/lint/$*
+	verilator --lint-only --quiet -Wall --Mdir $(INFRA_BUILD)/lint/$* -f rtl/tic.f --top-module tic_top $(VERILATOR_PARAMS)
+	slang -q $(SLANG_WARN) -f rtl/tic.f --top tic_top $(SLANG_PARAMS)
+
+lint-format:
+	@status=0; for f in $(RTL_SV); do \
+	  verible-verilog-format --verify $$f || status=1; \
+	done; exit $$status
+
+lint-verible:
+	verible-verilog-lint --rules_config=scripts/verible.rules $(RTL_SV)
+
+# elaboration with latch, loop and driver checks
+elab: $(addprefix elab-set-,$(CI_SETS))
+
+elab-set-%:
+	@mkdir -p $(INFRA_BUILD)/elab
+	slang -q $(SLANG_WARN) -D SYNTHESIS -f rtl/tic.f --top tic_top $(SLANG_PARAMS)
+	$(YOSYS) -q -l $(INFRA_BUILD)/elab/$*.log \
+	  -p 'read_slang -D SYNTHESIS -f rtl/tic.f --top tic_top $(SLANG_PARAMS); script scripts/elab.ys'
+
+# tests
+test:
+	@mkdir -p $(INFRA_BUILD)/test
+	@bash scripts/test.sh $(INFRA_BUILD)/test $(PYTHON)
+
+coef:
+	$(PYTHON) scripts/gen_diff_coef.py
+
+sweep: $(addprefix sweep-set-,$(SWEEP_SETS))
+
+sweep-set-%: lint-set-% elab-set-%
+	$(MAKE) -C dv run CFG=custom NUM_CH=$(call param,1) DATA_W=$(call param,2) DIFF_TAPS=$(call param,3)
+
+perf:
+	@for cfg in default small large; do \
+	  $(MAKE) -C dv run CFG=$$cfg PERF=1; \
+	done
+
+formal:
+	$(MAKE) -C formal all
+
+# coverage
+COV_DIR := $(INFRA_BUILD)/coverage
+
+coverage:
+	@rm -rf $(COV_DIR); mkdir -p $(COV_DIR)
+	@for cfg in default small large; do \
+	  rm -f build/dv/$${cfg}_cov/coverage.dat; \
+	  $(MAKE) -C dv run CFG=$$cfg COVERAGE=1; \
+	done
+	verilator_coverage --write $(COV_DIR)/merged.dat build/dv/{default,small,large}_cov/coverage.dat
+	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat
+	$(PYTHON) scripts/coverage.py --info $(COV_DIR)/merged.info --exclude scripts/coverage_exclude.txt --min 90
+
+# mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+# synthesis and layout
+SYN_SETS := 8-12-15 16-14-23
+UNIT ?= tic_ingest
+
+# the whole block is too large to route, so layout runs one unit at a time, and
+# tic_diff only at reduced sizes (UNIT_PARAMS=4-12-7)
+UNIT_PARAMS ?= 8-12-15
+
+synth: $(addprefix synth-set-,$(SYN_SETS))
+
+synth-set-%:
+	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	env -u TMPDIR $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(SYN_BUILD)/$* FLOW_VARIANT=$* \
+	  SYN_NUM_CH=$(call param,1) SYN_DATA_W=$(call param,2) SYN_DIFF_TAPS=$(call param,3) \
+	  synth
+	bash syn/report.sh $(SYN_BUILD)/$* $*
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	env -u TMPDIR $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/unit.mk \
+	  WORK_HOME=$(CURDIR)/$(SYN_BUILD)/pnr-$(UNIT)-$(UNIT_PARAMS) FLOW_VARIANT=$(UNIT_PARAMS) \
+	  SYN_UNIT=$(UNIT) SYN_PARAMS=$(UNIT_PARAMS)
+	$(PYTHON) syn/pnr_check.py $(SYN_BUILD)/pnr-$(UNIT)-$(UNIT_PARAMS)/logs/asap7/$(UNIT)/$(UNIT_PARAMS)
+
+clean:
+	rm -rf $(INFRA_BUILD) $(SYN_BUILD) build/mutants

@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+
+def read_exclusions(path):
+    regions = defaultdict(list)
+    for number, text in enumerate(Path(path).read_text().splitlines(), start=1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", text)
+        if not match:
+            sys.exit(f"coverage: {path}:{number}: expected 'file:first[-last] reason'")
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        regions[match.group(1)].append((first, last))
+    return regions
+
+
+def read_info(path):
+    lines = defaultdict(dict)
+    branches = defaultdict(list)
+    source = None
+    for text in Path(path).read_text().splitlines():
+        if text.startswith("SF:"):
+            source = text[3:]
+            match = re.search(r"(rtl/[^/]+\.sv)$", source)
+            source = match.group(1) if match else None
+        elif source and text.startswith("DA:"):
+            line, count = text[3:].split(",")[:2]
+            lines[source][int(line)] = max(lines[source].get(int(line), 0), int(count))
+        elif source and text.startswith("BRDA:"):
+            line, _, _, count = text[5:].split(",")
+            branches[source].append((int(line), 0 if count == "-" else int(count)))
+    return lines, branches
+
+
+def ranges(numbers):
+    spans = []
+    for n in numbers:
+        if spans and n == spans[-1][1] + 1:
+            spans[-1][1] = n
+        else:
+            spans.append([n, n])
+    return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def excluded(regions, source, line):
+    return any(first <= line <= last for first, last in regions.get(source, []))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--info", required=True)
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--min", type=float, default=90.0)
+    args = parser.parse_args()
+
+    regions = read_exclusions(args.exclude)
+    lines, branches = read_info(args.info)
+    if not lines:
+        sys.exit("coverage: no rtl/ source in the coverage data")
+
+    totals = {"lines": [0, 0], "branches": [0, 0]}
+    print(f"{'file':<26}{'lines':>16}{'branches':>16}")
+    for source in sorted(set(lines) | set(branches)):
+        hit_lines = [c for n, c in lines[source].items() if not excluded(regions, source, n)]
+        hit_branches = [c for n, c in branches[source] if not excluded(regions, source, n)]
+        row = []
+        for name, counts in (("lines", hit_lines), ("branches", hit_branches)):
+            covered = sum(1 for c in counts if c > 0)
+            totals[name][0] += covered
+            totals[name][1] += len(counts)
+            row.append(f"{covered}/{len(counts)}")
+        print(f"{source:<26}{row[0]:>16}{row[1]:>16}")
+        missed = [n for n, c in sorted(lines[source].items()) if c == 0 and not excluded(regions, source, n)]
+        if missed:
+            print("  lines not covered: " + ranges(missed))
+
+    status = 0
+    for name, (covered, total) in totals.items():
+        percent = 100.0 * covered / total if total else 0.0
+        verdict = "ok" if percent >= args.min else f"below {args.min:g}%"
+        print(f"{name}: {covered}/{total} = {percent:.1f}% {verdict}")
+        if percent < args.min:
+            status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,416 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
+SEED_STRING = "anahuac-tiadc mutants"
+COPY_DIRS = ["rtl", "dv", "include", "scripts"]
+RESULT_LINE = re.compile(r"^(?:[A-Za-z-]+: *)?(\d+) passed, (\d+) failed")
+TEST_DIR = re.compile(r"^dv(/unit/[a-z0-9_]+)?$")
+
+HEADER = """\
+# Deliberate test bugs. Each row is one fault that scripts/mutants.py applies
+# to a copy of rtl/ under build/mutants/<id>/, never to rtl/ itself, to show
+# that the named test catches it. The test column is a make call run in the
+# copy (directory, target, variables). Status is pending, killed, survived,
+# build error, timeout, error, or "equivalent" followed by the reason the fault
+# cannot be seen.
+# ready:
+"""
+
+# identifier parts that mark a control signal
+CONTROL_PARTS = {
+    "valid", "tag", "start", "done", "we", "en", "pending", "ready", "sel", "cnt", "count",
+    "mode", "apply", "irq", "flag", "rst", "enable", "busy", "phase", "idx", "ptr", "wstart",
+    "bypass", "tracking", "freeze", "verdict", "pass", "eligible", "sticky", "psel", "penable",
+    "pwrite", "paddr", "pready", "pslverr", "step", "win", "epoch", "swap", "cancel", "reasons",
+    "err", "last", "first", "xfer", "setup", "access", "legal", "req", "ack", "hit", "clear",
+    "load", "converged", "fsm", "wr", "rd", "issuing", "take", "accept", "gate", "fire",
+}
+SKIP_LINE = re.compile(
+    r"^\s*(//|`|logic\b|wire\b|reg\b|input\b|output\b|localparam\b|parameter\b|"
+    r"typedef\b|genvar\b|import\b|for\b|module\b|endmodule\b|function\b|endfunction\b|"
+    r"\.|\)|assert\b|assume\b|cover\b|a_\w+\s*:|\$)"
+)
+
+# fault operators
+SWAPS = [
+    ("eq_ne", " == ", " != "),
+    ("ne_eq", " != ", " == "),
+    ("land_lor", " && ", " || "),
+    ("lor_land", " || ", " && "),
+    ("and_or", " & ", " | "),
+    ("or_and", " | ", " & "),
+    ("add_sub", " + ", " - "),
+    ("sub_add", " - ", " + "),
+    ("lt_le", " < ", " <= "),
+    ("gt_ge", " > ", " >= "),
+]
+OPERATORS = [name for name, _, _ in SWAPS] + ["invert_if", "const_plus_one", "drop_reset"]
+
+
+def code_part(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def seed_file():
+    WORK.mkdir(parents=True, exist_ok=True)
+    path = WORK / "seed.bin"
+    block = SEED_STRING.encode()
+    data = bytearray()
+    while len(data) < 1 << 20:
+        block = hashlib.sha256(block).digest()
+        data += block
+    path.write_bytes(bytes(data))
+    return path
+
+
+def shuf(items, count, seed):
+    if not items:
+        return []
+    out = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={seed}"],
+        input="\n".join(items) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return out.stdout.splitlines()
+
+
+def matching_paren(text, start):
+    depth = 0
+    for pos in range(start, len(text)):
+        if text[pos] == "(":
+            depth += 1
+        elif text[pos] == ")":
+            depth -= 1
+            if depth == 0:
+                return pos
+    return -1
+
+
+def apply_operator(op, text, in_reset):
+    code = code_part(text)
+    for name, old, new in SWAPS:
+        if op == name:
+            if old in code:
+                return code.replace(old, new, 1)
+            return None
+    if op == "invert_if":
+        match = re.search(r"\bif \(", code)
+        if not match:
+            return None
+        open_pos = match.end() - 1
+        close_pos = matching_paren(code, open_pos)
+        if close_pos < 0:
+            return None
+        return code[: open_pos + 1] + "!(" + code[open_pos + 1 : close_pos] + "))" + code[close_pos + 1 :]
+    if op == "const_plus_one":
+        for match in re.finditer(r"(?<![\w'\[:])(\d+'[sS]?[dDhHbB])?([0-9a-fA-F_]+)(?![\w'\]:])", code):
+            prefix, digits = match.group(1), match.group(2)
+            base = 10
+            if prefix:
+                base = {"d": 10, "h": 16, "b": 2}[prefix[-1].lower()]
+            try:
+                value = int(digits.replace("_", ""), base)
+            except ValueError:
+                continue
+            if not prefix and not digits.isdigit():
+                continue
+            before = code[: match.start()]
+            if before.count("[") > before.count("]"):
+                continue
+            value += 1
+            if prefix:
+                width = int(prefix.split("'")[0])
+                if value >= 1 << width:
+                    continue
+                digits_new = {10: str(value), 16: format(value, "x"), 2: format(value, "b")}[base]
+                literal = prefix + digits_new
+            else:
+                literal = str(value)
+            return code[: match.start()] + literal + code[match.end() :]
+        return None
+    if op == "drop_reset":
+        if in_reset and re.match(r"^\s*[\w.\[\]]+\s*<=\s*[^;]+;$", code):
+            return re.match(r"^(\s*)", code).group(1) + ";"
+        return None
+    return None
+
+
+def logic_lines(path):
+    lines = path.read_text().splitlines()
+    skip_depth = 0
+    reset_indent = None
+    for number, text in enumerate(lines, start=1):
+        stripped = text.strip()
+        if stripped.startswith("`ifndef SYNTHESIS") or stripped.startswith("`ifdef"):
+            skip_depth += 1
+        elif stripped.startswith("`endif") and skip_depth:
+            skip_depth -= 1
+            continue
+        if skip_depth:
+            continue
+        indent = len(text) - len(text.lstrip())
+        in_reset = reset_indent is not None
+        if reset_indent is not None and stripped.startswith("end") and indent <= reset_indent:
+            reset_indent = None
+            in_reset = False
+        if re.search(r"\bif \(!i_rst_n\)", stripped):
+            reset_indent = indent
+            continue
+        if not stripped or SKIP_LINE.match(text) or re.search(r"begin : g_", stripped):
+            continue
+        yield number, text, in_reset
+
+
+def kind_of(text):
+    code = code_part(text).strip()
+    if code.startswith(("if ", "end else if", "else if", "case", "unique case", "priority case")):
+        return "control"
+    lhs = re.split(r"<=|=", code, maxsplit=1)[0]
+    for name in re.findall(r"[A-Za-z_]\w*", lhs):
+        if CONTROL_PARTS & set(name.lower().split("_")):
+            return "control"
+    return "data"
+
+
+def read_table(path):
+    header, rows = [], []
+    if path.exists():
+        for text in path.read_text().splitlines():
+            if text.startswith("#") or not text.strip():
+                header.append(text)
+                continue
+            fields = text.split("\t")
+            if fields == COLUMNS:
+                continue
+            if len(fields) != len(COLUMNS):
+                sys.exit(f"mutants: malformed row in {path}: {text}")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return header, rows
+
+
+def write_table(path, header, rows):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    body = ["\t".join(COLUMNS)] + ["\t".join(row[c] for c in COLUMNS) for row in rows]
+    path.write_text("\n".join(header) + "\n" + "\n".join(body) + "\n")
+
+
+def ready_units(header):
+    for text in header:
+        match = re.match(r"^# ready:(.*)$", text)
+        if match:
+            return match.group(1).split()
+    return []
+
+
+def draw(args):
+    table = Path(args.table)
+    header, rows = read_table(table)
+    if not header:
+        header = HEADER.rstrip("\n").splitlines()
+    taken = {(row["file"], row["line"]) for row in rows}
+    seed = seed_file()
+
+    pools = {"control": [], "data": [], "reset": []}
+    candidates = {}
+    files = sorted(p for p in (ROOT / "rtl").glob("tic_*.sv") if not p.name.endswith("_pkg.sv"))
+    for path in files:
+        rel = path.relative_to(ROOT).as_posix()
+        for number, text, in_reset in logic_lines(path):
+            ops = [op for op in OPERATORS if apply_operator(op, text, in_reset) is not None]
+            if not ops or (rel, str(number)) in taken:
+                continue
+            key = f"{rel}:{number}"
+            candidates[key] = (rel, number, text, in_reset, ops)
+            pools["reset" if in_reset else kind_of(text)].append(key)
+
+    # reset lines outnumber the rest, so they get a tenth of the draw
+    resets = args.count // 10
+    half = (args.count - resets) // 2
+    picked = (
+        shuf(pools["control"], half, seed)
+        + shuf(pools["data"], args.count - resets - half, seed)
+        + shuf(pools["reset"], resets, seed)
+    )
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    for key in picked:
+        rel, number, text, in_reset, ops = candidates[key]
+        op = shuf(ops, 1, seed)[0]
+        new = apply_operator(op, text, in_reset).strip()
+        rows.append(
+            {
+                "id": f"M{next_id:03d}",
+                "unit": Path(rel).stem,
+                "file": rel,
+                "line": str(number),
+                "kind": kind_of(text),
+                "old": code_part(text).strip(),
+                "new": new,
+                "test": "-",
+                "status": "pending",
+            }
+        )
+        next_id += 1
+    write_table(table, header, rows)
+    print(f"mutants: {len(picked)} rows appended to {table}")
+
+
+def copy_tree(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("build", "__pycache__", "*.pyc", "obj_dir")
+    for name in COPY_DIRS:
+        if (ROOT / name).exists():
+            shutil.copytree(ROOT / name, dest / name, ignore=ignore)
+
+
+def run_make(directory, args, log, timeout):
+    with open(log, "w") as out:
+        proc = subprocess.run(
+            ["make", "-C"] + args, cwd=directory, stdout=out, stderr=subprocess.STDOUT, timeout=timeout
+        )
+    return proc.returncode
+
+
+def run_test(directory, test, timeout):
+    words = test.split()
+    if len(words) < 2 or not TEST_DIR.match(words[0]):
+        return "error", f"test column is not '<dv dir> <target> [VAR=value]': {test!r}"
+    variables = [word for word in words[2:] if "=" in word]
+    start = time.time()
+
+    # build on its own first, so that a build failure is never taken for a kill
+    try:
+        if run_make(directory, [words[0], "build"] + variables, directory / "build.log", timeout):
+            return "build error", f"see {directory.relative_to(ROOT)}/build.log"
+        rc = run_make(directory, words, directory / "test.log", timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"no result within {timeout} s"
+    elapsed = f"{time.time() - start:.0f} s"
+
+    counts = [RESULT_LINE.match(text) for text in (directory / "test.log").read_text(errors="replace").splitlines()]
+    counts = [match for match in counts if match]
+    if not counts:
+        return "error", f"no result line, exit {rc}, {elapsed}"
+    passed, failed = int(counts[-1].group(1)), int(counts[-1].group(2))
+    if failed:
+        return "killed", f"{passed} passed, {failed} failed, {elapsed}"
+    if rc:
+        return "error", f"exit {rc} with no failing test, {elapsed}"
+    return "survived", f"{passed} passed, 0 failed, {elapsed}"
+
+
+def run_mutant(row, timeout):
+    dest = WORK / row["id"]
+    copy_tree(dest)
+    target = dest / row["file"]
+    if not target.exists():
+        return "error", f"{row['file']} no longer exists"
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or code_part(lines[index]).strip() != row["old"]:
+        return "error", f"line {row['line']} of {row['file']} no longer reads {row['old']!r}"
+    indent = re.match(r"^(\s*)", lines[index]).group(1)
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return run_test(dest, row["test"], timeout)
+
+
+def run_baseline(test, index, timeout):
+    dest = WORK / f"baseline{index}"
+    copy_tree(dest)
+    return run_test(dest, test, timeout)
+
+
+def run(args):
+    if not Path(args.table).exists():
+        print(f"mutants: {args.table} does not exist, run the draw first")
+        return 1
+    header, rows = read_table(Path(args.table))
+    if args.ids:
+        chosen = [row for row in rows if row["id"] in args.ids.split(",")]
+    else:
+        units = args.units.split(",") if args.units else ready_units(header)
+        chosen = [row for row in rows if row["unit"] in units]
+    chosen = [row for row in chosen if not row["status"].startswith("equivalent")]
+    if not chosen:
+        print("mutants: no rows selected (mark units in the '# ready:' line of the table)")
+        return 1
+
+    results = {}
+    untested = [row for row in chosen if row["test"] == "-"]
+    for row in untested:
+        results[row["id"]] = ("error", "no catching test named")
+    chosen = [row for row in chosen if row["test"] != "-"]
+
+    # each named test must pass on the unchanged copy before a failure counts as a kill
+    tests = sorted({row["test"] for row in chosen})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {test: pool.submit(run_baseline, test, n, args.timeout) for n, test in enumerate(tests)}
+        baseline = {test: future.result() for test, future in futures.items()}
+    for test, (status, detail) in baseline.items():
+        print(f"baseline {test}: {detail}")
+    good = [row for row in chosen if baseline[row["test"]][0] == "survived"]
+    for row in chosen:
+        if row not in good:
+            results[row["id"]] = ("error", "test fails on the unchanged design")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {row["id"]: pool.submit(run_mutant, row, args.timeout) for row in good}
+        for row_id, future in futures.items():
+            results[row_id] = future.result()
+
+    report = ["\t".join(["id", "unit", "kind", "result", "detail"])]
+    for row in rows:
+        if row["id"] in results:
+            status, detail = results[row["id"]]
+            report.append("\t".join([row["id"], row["unit"], row["kind"], status, detail]))
+            print(f"{row['id']} {row['unit']:<11} {row['kind']:<8} {status:<9} {detail}")
+            if args.update:
+                row["status"] = status
+    WORK.mkdir(parents=True, exist_ok=True)
+    (WORK / "results.tsv").write_text("\n".join(report) + "\n")
+    if args.update:
+        write_table(Path(args.table), header, rows)
+
+    killed = sum(1 for status, _ in results.values() if status == "killed")
+    print(f"mutants: {killed} killed of {len(results)}")
+    return 0 if killed == len(results) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(prog="mutants.py")
+    parser.add_argument("--table", default=str(TABLE))
+    sub = parser.add_subparsers(dest="mode", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", help="comma-separated units, default the ready ones")
+    run_parser.add_argument("--ids", help="comma-separated row ids")
+    run_parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds per test")
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--update", action="store_true", help="write results into the status column")
+    args = parser.parse_args()
+    if args.mode == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

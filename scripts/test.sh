@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+logs=${1:-build/infra/test}
+python=${2:-python3}
+mkdir -p "$logs"
+
+suites=(
+  "dv-default|make -C dv run CFG=default"
+  "dv-small|make -C dv run CFG=small"
+  "dv-large|make -C dv run CFG=large"
+  "unit-diff|make -C dv/unit/diff test"
+  "unit-loop|make -C dv/unit/loop test"
+  "coef-check|$python scripts/gen_diff_coef.py --check"
+)
+
+total_passed=0
+total_failed=0
+status=0
+
+for entry in "${suites[@]}"; do
+  name=${entry%%|*}
+  cmd=${entry#*|}
+  log=$logs/$name.log
+  echo "== $name: $cmd"
+  $cmd >"$log" 2>&1
+  rc=$?
+  count=$(grep -E '^([A-Za-z-]+: *)?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1 |
+    sed -E 's/^([A-Za-z-]+: *)?//' || true)
+
+  # the coefficient check is one test judged by its exit code
+  if [[ $name == coef-check ]]; then
+    if ((rc == 0)); then count="1 passed, 0 failed"; else count="0 passed, 1 failed"; fi
+  fi
+
+  if [[ -z $count ]]; then
+    echo "$name: no result line (exit $rc), counted as one failure"
+    count="0 passed, 1 failed"
+    status=1
+  fi
+  passed=$(sed -E 's/^([0-9]+) passed.*/\1/' <<<"$count")
+  failed=$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<<"$count")
+  if ((rc != 0 || failed != 0)); then
+    status=1
+    tail -n 20 "$log"
+    if ((failed == 0)); then failed=1; fi
+  fi
+  echo "$name: $passed passed, $failed failed"
+  total_passed=$((total_passed + passed))
+  total_failed=$((total_failed + failed))
+done
+
+echo "$total_passed passed, $total_failed failed"
+exit $status

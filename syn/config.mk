@@ -1,0 +1,31 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= tic_top
+export DESIGN_NICKNAME ?= tic_top
+
+TIC_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+TIC_ROOT := $(abspath $(TIC_SYN_DIR)/..)
+
+export VERILOG_FILES = $(addprefix $(TIC_ROOT)/,$(shell grep -v '^\s*$$' $(TIC_ROOT)/rtl/tic.f))
+export SDC_FILE = $(TIC_SYN_DIR)/constraint.sdc
+
+SYN_NUM_CH ?= 8
+SYN_DATA_W ?= 12
+SYN_DIFF_TAPS ?= 15
+export VERILOG_TOP_PARAMS = NUM_CH $(SYN_NUM_CH) DATA_W $(SYN_DATA_W) DIFF_TAPS $(SYN_DIFF_TAPS)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export PRE_RESIZE_TCL = $(TIC_SYN_DIR)/time_reset.tcl

@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+work=$1
+variant=$2
+top=${3:-tic_top}
+results=$work/results/asap7/$top/$variant
+reports=$work/reports/asap7/$top/$variant
+out=$work/summary.txt
+
+for f in "$results/1_2_yosys.v" "$results/1_synth.sdc" "$reports/synth_stat.txt"; do
+  [[ -f $f ]] || { echo "report: $f is missing"; exit 1; }
+done
+
+lib_files=$(make -s --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$(pwd)/syn/config.mk" \
+  WORK_HOME="$work" FLOW_VARIANT="$variant" print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+[[ -n $lib_files ]] || { echo "report: the flow gave no Liberty files"; exit 1; }
+
+# cells per module, from the hierarchical statistics
+{
+  echo "cells per module"
+  awk '/^=== .* ===$/ { module = $2 }
+       / cells$/ && module != "" { printf "%-40s %8d\n", module, $1; module = "" }' \
+    "$reports/synth_stat.txt"
+  grep -A3 "=== design hierarchy ===" "$reports/synth_stat.txt" | tail -n +2 || true
+  echo
+} >"$out"
+
+units="tic_coef:u_coef tic_ingest:u_ingest tic_diff:u_diff tic_stats:u_stats"
+units+=" tic_qual:u_qual tic_loop:u_loop tic_regs:u_regs"
+TIC_LIB_FILES=$lib_files TIC_NETLIST=$results/1_2_yosys.v TIC_TOP=$top \
+  TIC_SDC=$results/1_synth.sdc TIC_UNITS=$units \
+  sta -no_init -no_splash -exit syn/sta.tcl 2>&1 | grep -v -E '^Warning 1212|STA-1111' >>"$out"
+cat "$out"

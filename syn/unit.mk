@@ -1,0 +1,23 @@
+SYN_UNIT ?= tic_ingest
+SYN_PARAMS ?= 8-12-15
+
+export DESIGN_NAME = $(SYN_UNIT)
+export DESIGN_NICKNAME = $(SYN_UNIT)
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+TIC_SET := $(subst -, ,$(SYN_PARAMS))
+TIC_NUM_CH := $(word 1,$(TIC_SET))
+TIC_DATA_W := $(word 2,$(TIC_SET))
+TIC_DIFF_TAPS := $(word 3,$(TIC_SET))
+TIC_PARAMS_tic_coef = NUM_CH $(TIC_NUM_CH)
+TIC_PARAMS_tic_ingest = NUM_CH $(TIC_NUM_CH) DATA_W $(TIC_DATA_W)
+TIC_PARAMS_tic_diff = NUM_CH $(TIC_NUM_CH) DIFF_TAPS $(TIC_DIFF_TAPS)
+TIC_PARAMS_tic_stats = NUM_CH $(TIC_NUM_CH)
+TIC_PARAMS_tic_qual = NUM_CH $(TIC_NUM_CH)
+TIC_PARAMS_tic_loop = NUM_CH $(TIC_NUM_CH)
+TIC_PARAMS_tic_regs = NUM_CH $(TIC_NUM_CH) DATA_W $(TIC_DATA_W) DIFF_TAPS $(TIC_DIFF_TAPS)
+export VERILOG_TOP_PARAMS = $(TIC_PARAMS_$(SYN_UNIT))
+
+export SYNTH_HIERARCHICAL = 0
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.6
