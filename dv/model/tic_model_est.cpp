@@ -76,7 +76,7 @@ int StatsModel::s_of(int16_t y) {
   return s > 4095 ? 4095 : s;
 }
 
-unsigned StatsModel::judge_block(const Sums& sums, uint32_t cnt, bool ovr) const {
+unsigned StatsModel::judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_words) const {
   using i128 = __int128;
   unsigned reasons = 0;
   const i128 nb = static_cast<i128>(cnt) << (4 - ch_log2_);
@@ -91,7 +91,7 @@ unsigned StatsModel::judge_block(const Sums& sums, uint32_t cnt, bool ovr) const
     xb += sums.x[c];
   }
   if (cnt == 0) reasons |= est::kBrEmpty;
-  if (ovr) reasons |= est::kBrOvr;
+  if (ovr_words > ovr_limit()) reasons |= est::kBrOvr;
   if (pb < static_cast<i128>(qual.pow_min) * nb * num_ch_) reasons |= est::kBrSilence;
   if (m2 * 65536 > static_cast<i128>(qual.tone_th) * nb * pb) reasons |= est::kBrToneDc;
   if (a2 * 65536 > static_cast<i128>(qual.tone_th) * nb * pb) reasons |= est::kBrToneAlt;
@@ -141,14 +141,10 @@ void StatsModel::process(const EstWord& prev, const EstWord& cur, const EstWord&
   }
   if (!in_window_) return;
 
-  const bool prev_ovr = prev.valid && prev.ovr != 0;
-  const bool cur_ovr = cur.valid && cur.ovr != 0;
-  const bool next_ovr = next.valid && next.ovr != 0;
-  const bool all_valid = prev.valid && cur.valid && next.valid;
-  const bool accept = all_valid && !prev_ovr && !cur_ovr && !next_ovr;
-  if (!accept && !all_valid) ++win_.gated;
+  const bool accept = prev.valid && cur.valid && next.valid;
+  if (!accept) ++win_.gated;
   if (cur.bypass) win_.bypass = true;
-  if (cur_ovr) blk_ovr_ = true;
+  if (cur.valid && cur.ovr != 0) ++blk_ovr_words_;
 
   if (accept) {
     ++blk_cnt_;
@@ -176,14 +172,14 @@ void StatsModel::close_block() {
   b.window = window_;
   b.sums = blk_;
   b.cnt = blk_cnt_;
-  b.ovr = blk_ovr_;
-  b.reasons = judge_block(blk_, blk_cnt_, blk_ovr_);
+  b.ovr_words = blk_ovr_words_;
+  b.reasons = judge_block(blk_, blk_cnt_, blk_ovr_words_);
   b.pass = b.reasons == 0;
   blocks.push_back(b);
   win_blk_reasons_ |= b.reasons;
   blk_ = Sums();
   blk_cnt_ = 0;
-  blk_ovr_ = false;
+  blk_ovr_words_ = 0;
 
   if (have_held_) {
     if (have_before_ && before_pass_ && held_.pass && b.pass) add_block(held_);

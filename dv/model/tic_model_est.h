@@ -12,6 +12,7 @@ namespace est {
 constexpr int kLanes = 16;
 constexpr int kMaxCh = 16;
 constexpr int kBlockLog2 = 8;
+constexpr int kOvrBlockShift = 6;
 constexpr int kOffState = 24;
 constexpr int kGainState = 26;
 constexpr int kSkewState = 23;
@@ -82,7 +83,7 @@ struct BlockVerdict {
   uint64_t window = 0;
   Sums sums;
   uint32_t cnt = 0;
-  bool ovr = false;
+  uint32_t ovr_words = 0;  // valid word slots with an overrange flag
   unsigned reasons = 0;
   bool pass = false;
 };
@@ -155,7 +156,8 @@ class StatsModel {
   bool acc_sat_event() const { return acc_sat_seen_; }
 
   static int s_of(int16_t y);
-  unsigned judge_block(const Sums& sums, uint32_t cnt, bool ovr) const;
+  unsigned judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_words) const;
+  uint32_t ovr_limit() const { return (uint32_t{16} << ch_log2_) >> est::kOvrBlockShift; }
   unsigned judge_window(const Snapshot& snap) const;
 
  private:
@@ -176,7 +178,7 @@ class StatsModel {
   // block being filled
   Sums blk_;
   uint32_t blk_cnt_ = 0;
-  bool blk_ovr_ = false;
+  uint32_t blk_ovr_words_ = 0;
   uint64_t blk_index_ = 0;
 
   // judged blocks waiting for the verdict after them

@@ -58,7 +58,30 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
     adc.channel(nc - 1).force_ovr = true;
     adc.commit();
   }
-  for (int w = 0; w < kBlindWindows; ++w) to_fraction(tb, env, 0.0);
+  // every window wholly under the blind input is judged blind, in STATUS and in the model
+  env.verdicts.clear();
+  int judged = 0;
+  int ovr = 0;
+  int eligible = 0;
+  const uint64_t end =
+      tb.cycle() + env.head.length() - env.head.count() + (kBlindWindows - 1) * env.head.length();
+  while (tb.cycle() < end) {
+    tb.step();
+    if (env.verdicts.empty()) continue;
+    const WindowVerdict v = env.verdicts.front();
+    env.verdicts.pop_front();
+    tb.step(80);
+    const uint32_t status = est_read(tb, TIC_REG_STATUS);
+    TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons &&
+                  ((status & TIC_STATUS_ELIGIBLE) != 0) == v.eligible,
+              "%s, window %llu: STATUS 0x%08x, model block reasons 0x%02x eligible %d", b.name,
+              static_cast<unsigned long long>(v.window), status, v.blk_reasons, v.eligible);
+    // the first verdict covers the window the blind input started in
+    if (judged++ == 0) continue;
+    if (v.blk_reasons & est::kBrOvr) ++ovr;
+    if (v.eligible) ++eligible;
+  }
+  while (env.head.count() != 0) tb.step();
   to_fraction(tb, env, 0.05);
   src.override_word = nullptr;
   adc.channel(nc - 1).force_ovr = false;
@@ -70,9 +93,15 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
   tb.step(64);
   const Moves m = largest_move(env, before, from, nc);
   check_active(tb, env, b.name);
-  figure("hold %s num_ch=%d freq=%.6f move_off=%lld move_gain=%lld move_skew=%lld", b.name, nc,
-         b.freq, static_cast<long long>(m.off), static_cast<long long>(m.gain),
-         static_cast<long long>(m.skew));
+  figure("hold %s num_ch=%d freq=%.6f judged=%d overrange=%d eligible=%d move_off=%lld "
+         "move_gain=%lld move_skew=%lld",
+         b.name, nc, b.freq, judged - 1, ovr, eligible, static_cast<long long>(m.off),
+         static_cast<long long>(m.gain), static_cast<long long>(m.skew));
+  TIC_CHECK(judged >= kBlindWindows - 1 && eligible == 0, "%s: %d of %d blind windows eligible",
+            b.name, eligible, judged - 1);
+  if (b.kind >= 2)
+    TIC_CHECK(ovr == judged - 1, "%s: overrange in %d of %d blind windows", b.name, ovr,
+              judged - 1);
   TIC_CHECK(m.off <= kHoldOff && m.gain <= kHoldGain && m.skew <= kHoldSkew,
             "%s: moves off %lld gain %lld skew %lld, limits %lld %lld %lld", b.name,
             static_cast<long long>(m.off), static_cast<long long>(m.gain),

@@ -194,13 +194,17 @@ TIC_TEST(review_nyquist_side, TIC_PERF | TIC_CFG_DEFAULT) {
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 
-// one sub-ADC clips on isolated noise peaks: its offset must hold
+// one sub-ADC clips on isolated noise peaks: its flags must not bias its offset
 TIC_TEST(review_clipping_channel, TIC_PERF | TIC_CFG_DEFAULT) {
   const int nc = tb.num_ch();
   const int clip_ch = 3 % nc;
   const uint64_t len = tb.window_cycles(12);
-  const int hold_windows = 48;
-  tb.set_cycle_limit(300 * len + (hold_windows + 8) * len);
+  const int settle_windows = 16;
+  // the offset loop takes about 32 windows to reach a new value, so those are left out of the
+  // average
+  const int run_windows = 128;
+  const int skip_windows = 32;
+  tb.set_cycle_limit((256 + settle_windows + 2 * (run_windows + 4)) * len + 100000);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
   adc.randomize(0.0, 0.005, kSkewRange);
@@ -211,15 +215,15 @@ TIC_TEST(review_clipping_channel, TIC_PERF | TIC_CFG_DEFAULT) {
   // a front-end limiter ahead of each sub-ADC's own offset, so only the +60 LSB channel can
   // reach the top code
   const int32_t top = tb.sample_max();
-  const int32_t limit = top - 47;
   std::vector<int32_t> offset(nc);
+  std::vector<int32_t> high(nc, top - 47);
   for (int c = 0; c < nc; ++c) offset[c] = c == clip_ch ? 60 : tb.rand_int(-12, 12);
   std::vector<uint64_t> flags(nc, 0);
   src.override_word = [&](uint64_t, Word& w) {
     w.ovr = 0;
     for (int l = 0; l < kLanes; ++l) {
       const int c = l % nc;
-      int32_t v = std::max(-limit, std::min(limit, w.s[l])) + offset[c];
+      int32_t v = std::max(-(top - 47), std::min(high[c], w.s[l])) + offset[c];
       if (v > top || v < -top - 1) {
         v = std::max(-top - 1, std::min(top, v));
         w.ovr |= static_cast<uint16_t>(1u << l);
@@ -230,58 +234,95 @@ TIC_TEST(review_clipping_channel, TIC_PERF | TIC_CFG_DEFAULT) {
     return true;
   };
 
+  // converge below the clipping level, then raise the noise with the limiter of the clipping
+  // channel at full scale
   cold_start(tb);
   run_words(tb, 256 * len);
-  for (auto& f : flags) f = 0;
   TIC_REQUIRE(est_read(tb, TIC_REG_STICKY_OVR) == 0, "overrange before the level was raised");
-
-  // raise the noise so the clipping channel sees a handful of flags per window
+  high[clip_ch] = top - offset[clip_ch];
   to_fraction(tb, env, 0.0);
-  const CoefBank before = env.coef.active;
-  const size_t from = env.swaps.size();
   adc.clear_signal();
   adc.add_noise_band(0.02, 0.40, 0.31, 200);
   adc.commit();
-  env.verdicts.clear();
-  int eligible = 0;
-  int judged = 0;
-  int64_t worst = 0;
-  for (int w = 0; w < hold_windows; ++w) {
+  for (int w = 0; w < settle_windows; ++w) to_fraction(tb, env, 0.0);
+  TIC_REQUIRE(est_read(tb, TIC_REG_STICKY_OVR) == 0, "overrange with the limiter at full scale");
+
+  // both runs start from this bank, loaded by an apply, and replay the same noise
+  to_fraction(tb, env, 0.5);
+  check_active(tb, env, "review_clipping_channel start");
+  const CoefBank start = env.coef.active;
+  for (int c = 0; c < nc; ++c) {
+    est_write(tb, TIC_REG_FG_OFF(c), static_cast<uint32_t>(start.off[c]));
+    est_write(tb, TIC_REG_FG_GAIN(c), static_cast<uint32_t>(start.gain[c]));
+    est_write(tb, TIC_REG_FG_SKEW(c), static_cast<uint32_t>(start.skew[c]));
+  }
+
+  struct Run {
+    double mean_off = 0.0;
+    double flags_per_window = 0.0;
+    uint64_t other_flags = 0;
+    int eligible = 0;
+    int judged = 0;
+    int ovr_blocks = 0;
+  };
+  // the clean run's limiter stops the clipping channel at the top code, so both runs carry the
+  // same codes and differ only in the overrange flags
+  const AdcModel replay = adc;
+  auto run = [&](bool clip) {
+    Run r;
+    high[clip_ch] = clip ? top - 47 : top - offset[clip_ch];
+    to_fraction(tb, env, 0.5);
+    est_write(tb, TIC_REG_APPLY, TIC_APPLY);
     to_fraction(tb, env, 0.0);
-    while (!env.verdicts.empty()) {
-      eligible += env.verdicts.front().eligible ? 1 : 0;
-      ++judged;
-      env.verdicts.pop_front();
+    adc = replay;
+    for (auto& f : flags) f = 0;
+    const uint64_t first_block = env.stats.blocks.empty() ? 0 : env.stats.blocks.back().index + 1;
+    env.verdicts.clear();
+    int64_t sum = 0;
+    for (int w = 0; w < run_windows; ++w) {
+      to_fraction(tb, env, 0.5);
+      if (w >= skip_windows) sum += static_cast<int32_t>(est_read(tb, TIC_REG_ACT_OFF(clip_ch)));
+      to_fraction(tb, env, 0.0);
+      while (!env.verdicts.empty()) {
+        // the first verdict is of the window the apply ended
+        if (r.judged++ > 0 && env.verdicts.front().eligible) ++r.eligible;
+        env.verdicts.pop_front();
+      }
     }
-  }
-  for (size_t i = from; i < env.swaps.size(); ++i)
-    worst = std::max<int64_t>(worst, std::llabs(env.swaps[i].active.off[clip_ch] -
-                                                 before.off[clip_ch]));
-  Moves others;
-  for (size_t i = from; i < env.swaps.size(); ++i) {
-    CoefBank a = env.swaps[i].active;
-    CoefBank b = before;
-    a.off[clip_ch] = b.off[clip_ch] = 0;
-    widen(others, moves(a, b, nc));
-  }
-  tb.step(64);
-  check_active(tb, env, "review_clipping_channel");
-  uint64_t other_flags = 0;
-  for (int c = 0; c < nc; ++c)
-    if (c != clip_ch) other_flags += flags[c];
-  const double per_window = static_cast<double>(flags[clip_ch]) / hold_windows;
-  figure("review_clipping_channel num_ch=%d flags_per_window=%.2f other_flags=%llu judged=%d "
-         "eligible=%d move_off=%lld final_off_change=%lld other_move_off=%lld",
-         nc, per_window, static_cast<unsigned long long>(other_flags), judged, eligible,
-         static_cast<long long>(worst),
-         static_cast<long long>(env.coef.active.off[clip_ch] - before.off[clip_ch]),
-         static_cast<long long>(others.off));
-  TIC_REQUIRE(other_flags == 0 && per_window >= 1.0 && per_window <= 16.0,
-              "stimulus: %.2f flags per window on the clipping channel, %llu on the others",
-              per_window, static_cast<unsigned long long>(other_flags));
-  TIC_CHECK(eligible >= hold_windows / 2, "only %d of %d windows eligible", eligible, judged);
-  TIC_CHECK(worst <= kHoldOff, "offset of channel %d moved by %lld units, limit %lld", clip_ch,
-            static_cast<long long>(worst), static_cast<long long>(kHoldOff));
+    for (const BlockVerdict& b : env.stats.blocks)
+      if (b.index >= first_block && (b.reasons & est::kBrOvr)) ++r.ovr_blocks;
+    tb.step(64);
+    check_active(tb, env,
+                 clip ? "review_clipping_channel clipped" : "review_clipping_channel clean");
+    r.mean_off = static_cast<double>(sum) / (run_windows - skip_windows);
+    r.flags_per_window = static_cast<double>(flags[clip_ch]) / run_windows;
+    for (int c = 0; c < nc; ++c)
+      if (c != clip_ch) r.other_flags += flags[c];
+    return r;
+  };
+  const Run clipped = run(true);
+  const Run clean = run(false);
+
+  const double bias = clipped.mean_off - clean.mean_off;
+  figure("review_clipping_channel num_ch=%d windows=%d averaged=%d flags_per_window=%.2f "
+         "other_flags=%llu ovr_blocks=%d eligible_clipped=%d eligible_clean=%d "
+         "mean_off_clipped=%.2f mean_off_clean=%.2f bias_off=%.2f limit=%lld",
+         nc, run_windows, run_windows - skip_windows, clipped.flags_per_window,
+         static_cast<unsigned long long>(clipped.other_flags + clean.other_flags),
+         clipped.ovr_blocks, clipped.eligible, clean.eligible, clipped.mean_off, clean.mean_off,
+         bias, static_cast<long long>(kHoldOff));
+  TIC_REQUIRE(clipped.other_flags == 0 && clean.other_flags == 0 &&
+                  clipped.flags_per_window >= 1.0 && clipped.flags_per_window <= 16.0 &&
+                  clean.flags_per_window == 0.0,
+              "stimulus: %.2f and %.2f flags per window on the clipping channel, %llu elsewhere",
+              clipped.flags_per_window, clean.flags_per_window,
+              static_cast<unsigned long long>(clipped.other_flags + clean.other_flags));
+  TIC_CHECK(clipped.eligible >= run_windows / 2 && clean.eligible >= run_windows / 2,
+            "eligible windows %d clipped, %d clean, of %d", clipped.eligible, clean.eligible,
+            run_windows);
+  TIC_CHECK(std::fabs(bias) <= static_cast<double>(kHoldOff),
+            "offset of channel %d biased by %.2f units by its overrange flags, limit %lld",
+            clip_ch, bias, static_cast<long long>(kHoldOff));
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 
@@ -364,8 +405,8 @@ TIC_TEST(review_pulsed_windows, TIC_CFG_DEFAULT) {
   TIC_CHECK(eligible >= windows - 1, "only %d of %d windows eligible", eligible, windows);
   TIC_CHECK(silent_eligible >= windows - 2,
             "only %d eligible windows had silent blocks excluded", silent_eligible);
-  TIC_CHECK(epoch1 - epoch0 >= static_cast<uint32_t>(windows - 2), "EPOCH advanced by %u in %d windows",
-            epoch1 - epoch0, windows);
+  TIC_CHECK(epoch1 - epoch0 >= static_cast<uint32_t>(windows - 2),
+            "EPOCH advanced by %u in %d windows", epoch1 - epoch0, windows);
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 

@@ -66,7 +66,7 @@ class StatsStim {
       }
       w.s[l] = static_cast<int32_t>(std::lround(v));
     }
-    if (profile_ == kOverrange && u(tb_.rng()) < 0.05)
+    if (profile_ == kOverrange && u(tb_.rng()) < ovr_rate_)
       w.ovr = static_cast<uint16_t>(1u << tb_.rand_int(0, kLanes - 1));
     const double drop = profile_ == kDead ? 1.0 : (profile_ == kInvalid ? 0.5 : 0.01);
     if (u(tb_.rng()) < drop) {
@@ -83,6 +83,9 @@ class StatsStim {
     profile_ = tb_.rand_int(0, 9) < 4 ? kRandom : static_cast<Profile>(tb_.rand_int(1, kProfiles - 1));
     left_ = static_cast<uint64_t>(block_words * tb_.rand_int(1, 3) + tb_.rand_int(0, block_words));
     phase_ = tb_.rand_int(0, 1000) * 0.00628;
+    // half the overrange runs sit at the block limit, so both sides of it are judged
+    const int limit = block_words >> est::kOvrBlockShift;
+    ovr_rate_ = tb_.rand_int(0, 1) ? 0.05 : (limit + 0.5) / block_words;
   }
 
   Tb& tb_;
@@ -90,6 +93,7 @@ class StatsStim {
   uint64_t left_ = 0;
   uint64_t word_ = 0;
   double phase_ = 0.0;
+  double ovr_rate_ = 0.05;
 };
 
 void split48(int64_t v, uint32_t& lo, uint32_t& hi) {
@@ -190,11 +194,21 @@ TIC_TEST(stats_snapshot, TIC_ALL) {
   unsigned blk_seen = 0;
   unsigned win_seen = 0;
   unsigned lengths_seen = 0;
+  int at_limit = 0;
+  int over_limit = 0;
+  uint64_t next_block = 0;
+  const uint32_t limit = env.stats.ovr_limit();
   const int windows = 26;
   for (int i = 0; i < windows; ++i) {
     uint64_t verdict_cycle = 0;
     const WindowVerdict v = next_verdict(tb, env, verdict_cycle);
     check_snapshot(tb, env, v, env.stats.snapshots(), verdict_cycle);
+    for (const BlockVerdict& b : env.stats.blocks) {
+      if (b.index < next_block) continue;
+      next_block = b.index + 1;
+      if (b.ovr_words == limit && b.pass) ++at_limit;
+      if (b.ovr_words == limit + 1 && b.reasons == est::kBrOvr) ++over_limit;
+    }
     blk_seen |= v.blk_reasons;
     win_seen |= v.win_reasons;
     lengths_seen |= 1u << (v.snap.win_log2 - 12);
@@ -247,8 +261,12 @@ TIC_TEST(stats_snapshot, TIC_ALL) {
                             est::kWrApply;
   TIC_CHECK((win_seen & win_want) == win_want, "window reasons seen 0x%02x", win_seen);
   TIC_CHECK(lengths_seen == 0x7, "window lengths seen 0x%x", lengths_seen);
-  figure("stats_snapshot num_ch=%d windows=%d blk_reasons=0x%02x win_reasons=0x%02x", tb.num_ch(),
-         windows, blk_seen, win_seen);
+  TIC_CHECK(at_limit > 0 && over_limit > 0,
+            "blocks with %u overranged words passing: %d, with %u failing only for it: %d", limit,
+            at_limit, limit + 1, over_limit);
+  figure("stats_snapshot num_ch=%d windows=%d blk_reasons=0x%02x win_reasons=0x%02x "
+         "ovr_at_limit=%d ovr_over_limit=%d",
+         tb.num_ch(), windows, blk_seen, win_seen, at_limit, over_limit);
 }
 
 // WIN_LOG2 rewritten from 12 to 24 and from 24 to 12 in the middle of a window,
