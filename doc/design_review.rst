@@ -116,12 +116,15 @@ Second review
      - ``review_nyquist_side`` (perf), ``hold_all`` (0.47 fs)
    * - R2-2 overrange gating biases one channel
      - A channel with +60 LSB offset clips on a few peaks per window, and
-       dropping those words lowers its mean by about 3.5 LSB.
-     - serious, open
-     - Blocks holding an overrange are excluded whole, which still removes the
-       clipped peak, so the bias remains. Keeping isolated overranged samples
-       and excluding only bursts is the candidate fix.
-     - ``review_clipping_channel`` (perf, fails, known issue)
+       dropping those words removes exactly its largest samples and lowers its
+       mean.
+     - serious
+     - Overrange no longer gates words. Isolated clipped words stay in the
+       sums, and a block is blind only when more than 1/64 of its words carry
+       an overrange. Excluding whole blocks was tried first and kept the bias,
+       because the excluded block still holds the clipped peak.
+     - ``review_clipping_channel`` (perf), ``stats_snapshot`` (blocks at and
+       one over the limit), ``hold_all`` (overrange bursts and one sub-ADC)
    * - R2-3 pulsed traffic never calibrates
      - With 2 µs bursts every 10 µs every window holds a silent block, so a
        window-level rule judges every window ineligible.
