@@ -147,4 +147,4 @@ Second review
      - serious
      - Gain field 16 bits and skew field 13 bits in the loop state, banks,
        stage copies and readback.
-     - ``review_override_mean_shift`` (default and largest build)
+     - ``review_override_mean_shift`` (all three CI builds)

@@ -19,8 +19,17 @@ constexpr int64_t kHoldOff = 82;
 constexpr int64_t kHoldGain = 157;
 constexpr int64_t kHoldSkew = 13;
 
-// cycles from o_loop_start to o_loop_done at NUM_CH 8
-constexpr uint64_t kLoopRun8 = 173;
+// cycles from o_loop_start to o_loop_done
+uint64_t loop_run_cycles(int num_ch) {
+  switch (num_ch) {
+    case 4:
+      return 138;
+    case 8:
+      return 173;
+    default:
+      return 261;
+  }
+}
 
 // steps to the next window start; the cycle about to be driven starts it
 uint64_t next_window(Tb& tb, EstEnv& env) {
@@ -327,14 +336,16 @@ TIC_TEST(review_clipping_channel, TIC_PERF | TIC_CFG_DEFAULT) {
 }
 
 // tracking through 2 us bursts every 10 us: silent blocks are excluded, the windows stay eligible
-TIC_TEST(review_pulsed_windows, TIC_CFG_DEFAULT) {
+TIC_TEST(review_pulsed_windows, TIC_ALL) {
   const unsigned win_log2 = 14;
   const int windows = 8;
   tb.set_cycle_limit((windows + 4) * tb.window_cycles(win_log2) + 20000);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
-  // small offsets, so the gaps between bursts are judged silent from the first window
-  adc.randomize(2.0, kGainRange, kSkewRange);
+  // Offsets stay within a power of 16 in s units, a quarter of POW_MIN, so the gaps between
+  // bursts are judged silent from the first window. A 2 LSB offset at 10 bits would not be.
+  const double quiet_off = std::min(2.0, std::ldexp(0.5, tb.data_w() - 10));
+  adc.randomize(quiet_off, kGainRange, kSkewRange);
   const double f0 = random_tone(tb);
   adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
   adc.commit();
@@ -411,9 +422,10 @@ TIC_TEST(review_pulsed_windows, TIC_CFG_DEFAULT) {
 }
 
 // a loop enable cleared before, at, during and after the engine's run
-TIC_TEST(review_enable_during_run, TIC_CFG_DEFAULT) {
+TIC_TEST(review_enable_during_run, TIC_ALL) {
   const int nc = tb.num_ch();
   const uint64_t len = tb.window_cycles(12);
+  const uint64_t run = loop_run_cycles(nc);
   tb.set_cycle_limit(160 * len);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
@@ -431,11 +443,14 @@ TIC_TEST(review_enable_during_run, TIC_CFG_DEFAULT) {
   tb.step(len / 2);
   TIC_REQUIRE(!env.runs.empty() && env.runs.back().cycle > s, "no loop run in a warm-up window");
   const uint64_t verdict = env.runs.back().cycle - s;
-  TIC_REQUIRE(verdict > 100 && verdict + 300 < len, "model verdict at %llu of the window",
-              static_cast<unsigned long long>(verdict));
 
+  // the ACT_* reads after every window start must end before the first placement
   s = next_window(tb, env);
   ActBank before = read_active_bank(tb);
+  const uint64_t reads = tb.cycle() - s;
+  TIC_REQUIRE(verdict > reads + 8 && verdict + 60 + run + 200 < len,
+              "model verdict at %llu of the window, ACT_* reads take %llu cycles",
+              static_cast<unsigned long long>(verdict), static_cast<unsigned long long>(reads));
   std::vector<Outcome> pulse;
   const uint64_t first = verdict - 4;
   const uint64_t last = verdict + 56;
@@ -469,18 +484,18 @@ TIC_TEST(review_enable_during_run, TIC_CFG_DEFAULT) {
             "engine starts %llu cycles after the model's verdict, beyond the qualifier's 48",
             static_cast<unsigned long long>(start - verdict));
 
-  // RESULT_PENDING rises with o_loop_done, 173 cycles after the start
+  // RESULT_PENDING rises with o_loop_done
   s = next_window(tb, env);
-  tb.run_until(s + start + kLoopRun8 - 12);
+  tb.run_until(s + start + run - 12);
   int64_t seen = -1;
-  while (tb.cycle() < s + start + kLoopRun8 + 24) {
+  while (tb.cycle() < s + start + run + 24) {
     const ApbResult r = tb.apb_read(TIC_REG_STATUS);
     if (r.data & TIC_STATUS_RESULT_PENDING) {
       seen = static_cast<int64_t>(r.cycle - 1 - s);
       break;
     }
   }
-  const uint64_t done = start + kLoopRun8;
+  const uint64_t done = start + run;
   figure("review_enable_during_run verdict=%llu start=%llu done=%llu pending_seen=%lld",
          static_cast<unsigned long long>(verdict), static_cast<unsigned long long>(start),
          static_cast<unsigned long long>(done), static_cast<long long>(seen));
@@ -512,9 +527,10 @@ TIC_TEST(review_enable_during_run, TIC_CFG_DEFAULT) {
     // window A: the engine runs on the previous window; the clear lands at t
     s = next_window(tb, env);
     ActBank a;
-    if (k.t >= 120) a = act_checked(tb, env, k.name);
+    const bool read_first = k.t >= reads + 8;
+    if (read_first) a = act_checked(tb, env, k.name);
     ctrl_at(tb, s + k.t, TIC_MODE_TRACKING, 6);
-    if (k.t < 120) a = act_checked(tb, env, k.name);
+    if (!read_first) a = act_checked(tb, env, k.name);
 
     // window B: what the start of B took, then the run with OFF_EN clear
     if (tb.cycle() < s + len) tb.run_until(s + len);
@@ -550,8 +566,11 @@ void override_mean_shift(Tb& tb) {
   adc.commit();
   AdcSource src(tb, adc);
 
-  const int32_t gain_fg = 10486;
-  const int32_t skew_fg = 1311;
+  // mean removal puts the last channel near -(2 - 2/NUM_CH) times its foreground value, and
+  // the foreground is chosen to land it about 17% and 40% past the gain and skew clamps
+  const double shift = 2.0 - 2.0 / nc;
+  const int32_t gain_fg = static_cast<int32_t>(std::lround(1.1667 * TIC_GAIN_CLAMP / shift));
+  const int32_t skew_fg = static_cast<int32_t>(std::lround(1.4 * TIC_SKEW_CLAMP / shift));
   // small gain and skew steps keep the first result close to the mean-shifted foreground
   tb.reset(4);
   LoopCfg cfg = spec_loop_cfg();
@@ -576,8 +595,6 @@ void override_mean_shift(Tb& tb) {
   tb.step(8);
   const ActBank a = act_checked(tb, env, "first loop swap");
 
-  // mean removal puts the last channel near -(2 - 2/NUM_CH) times its foreground value
-  const double shift = 2.0 - 2.0 / nc;
   const double gain_expect = -gain_fg * shift;
   const double skew_expect = -skew_fg * shift;
   const int64_t gain_last = a.bank.gain[nc - 1];
@@ -625,6 +642,6 @@ void override_mean_shift(Tb& tb) {
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 
-TIC_TEST(review_override_mean_shift, TIC_CFG_DEFAULT | TIC_CFG_LARGE) { override_mean_shift(tb); }
+TIC_TEST(review_override_mean_shift, TIC_ALL) { override_mean_shift(tb); }
 
 }  // namespace tic

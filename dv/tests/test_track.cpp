@@ -8,7 +8,7 @@ namespace tic {
 // The models are fed the block's own o_data, because the datapath is checked
 // bit-exactly by the datapath tests; this test checks statistics, qualifier,
 // loop engine and swap rules end to end.
-TIC_TEST(track_exact, TIC_CFG_DEFAULT) {
+TIC_TEST(track_exact, TIC_ALL) {
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
   adc.randomize(kOffsetRange, kGainRange, kSkewRange);
@@ -20,7 +20,8 @@ TIC_TEST(track_exact, TIC_CFG_DEFAULT) {
   int checked = 0;
   int results = 0;
   size_t seen = 0;
-  const uint64_t limit = tb.cycle() + 60 * tb.window_cycles(12);
+  const uint64_t len = tb.window_cycles(12);
+  const uint64_t limit = tb.cycle() + 60 * len;
   while (checked < swaps_wanted && tb.cycle() < limit) {
     tb.step();
     if (env.swaps.size() == seen) continue;
@@ -34,6 +35,15 @@ TIC_TEST(track_exact, TIC_CFG_DEFAULT) {
     ++checked;
 
     // enables, an apply and a frozen stretch between swaps
+    if (checked == 6 || checked == 9 || checked == 15 || checked == 18) {
+      // Write CTRL in the middle of the window, after the engine's run. Early in the window
+      // the write can land between the model's verdict and the engine start, which the
+      // qualifier's latency leaves open, and the outcome would then be undecided.
+      const uint64_t middle = env.swaps.back().cycle + len / 2;
+      TIC_REQUIRE(tb.cycle() < middle, "swap %d: ACT_* reads ran past the middle of the window",
+                  checked);
+      tb.run_until(middle);
+    }
     switch (checked) {
       case 6:
         write_ctrl(tb, TIC_MODE_TRACKING, 3);
@@ -51,7 +61,7 @@ TIC_TEST(track_exact, TIC_CFG_DEFAULT) {
         break;
       case 15:
         write_ctrl(tb, TIC_MODE_FROZEN, 7);
-        tb.step(3 * tb.window_cycles(12));
+        tb.step(3 * len);
         write_ctrl(tb, TIC_MODE_TRACKING, 7);
         break;
       case 18:
