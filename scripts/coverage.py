@@ -5,6 +5,9 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+ROOT = Path(__file__).resolve().parent.parent
+COVER_SOURCE = ROOT / "dv" / "cover" / "tic_cover.sv"
+
 
 def read_exclusions(path):
     regions = defaultdict(list)
@@ -39,6 +42,36 @@ def read_info(path):
     return lines, branches
 
 
+def read_cover_names(path):
+    names = []
+    for text in Path(path).read_text().splitlines():
+        match = re.match(r"^\s*(cp_\w+)\s*:", text)
+        if match:
+            names.append(match.group(1))
+    if not names:
+        sys.exit(f"coverage: {path}: no cover point found")
+    repeated = sorted({n for n in names if names.count(n) > 1})
+    if repeated:
+        sys.exit(f"coverage: {path}: cover point named twice: {', '.join(repeated)}")
+    return names
+
+
+# a record reads C '<sep>key<sep>value...' count, with \001 before a key and \002 before its value;
+# instances of one module are merged under one name, so the counts are summed by label
+def read_cover_counts(path):
+    counts = defaultdict(int)
+    for number, text in enumerate(Path(path).read_text().splitlines(), start=1):
+        if not text.startswith("C "):
+            continue
+        match = re.match(r"^C '(.*)' (\d+)$", text)
+        if not match:
+            sys.exit(f"coverage: {path}:{number}: unparsed record")
+        fields = dict(item.split("\002", 1) for item in match.group(1).split("\001") if item)
+        if fields.get("t") == "user" and fields.get("o", "").startswith("cp_"):
+            counts[fields["o"]] += int(match.group(2))
+    return counts
+
+
 def ranges(numbers):
     spans = []
     for n in numbers:
@@ -58,7 +91,10 @@ def main():
     parser.add_argument("--info", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--dat", help="merged coverage data, by default the --info path with .dat")
+    parser.add_argument("--covers", default=str(COVER_SOURCE), help="source of the cover points")
     args = parser.parse_args()
+    dat = args.dat or str(Path(args.info).with_suffix(".dat"))
 
     regions = read_exclusions(args.exclude)
     lines, branches = read_info(args.info)
@@ -88,6 +124,19 @@ def main():
         print(f"{name}: {covered}/{total} = {percent:.1f}% {verdict}")
         if percent < args.min:
             status = 1
+
+    names = read_cover_names(args.covers)
+    counts = read_cover_counts(dat)
+    print(f"{'cover point':<34}{'hits':>12}")
+    for name in names:
+        print(f"{name:<34}{counts.get(name, 0):>12}")
+    for name in sorted(set(counts) - set(names)):
+        print(f"{name:<34}{counts[name]:>12}  not in {Path(args.covers).name}")
+    unmet = [n for n in names if counts.get(n, 0) == 0]
+    hit = len(names) - len(unmet)
+    print(f"cover points: {hit}/{len(names)} hit" + ("" if not unmet else ", not hit: " + ", ".join(unmet)))
+    if unmet:
+        status = 1
     return status
 
 

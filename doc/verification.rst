@@ -1,0 +1,319 @@
+Verification
+============
+
+Testbench
+---------
+
+The block is simulated with Verilator under a C++ harness (``dv/tb``). The
+harness drives the stream and the APB port cycle by cycle, records every
+output word and runs the tests registered with ``TIC_TEST``. Each test gets a
+fresh model and context, and its own seed derived from the run seed and the
+test name. Registers set up at reset take random initial values, so nothing
+can rely on them.
+
+The expected values come from models written from the specification, never
+from the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Source
+     - Use
+   * - converter
+     - ``dv/tb/adc_model.cpp``
+     - sub-ADC samples with offset, gain, skew and bandwidth errors, noise,
+       quantization and overrange flags
+   * - transaction-level model
+     - ``dv/model/tic_model_dp.cpp``
+     - bit-exact datapath, window timing, swap rules and registers, compared
+       word by word by the scoreboard
+   * - estimation model
+     - ``dv/model/tic_model_est.cpp``
+     - statistics, block and window verdicts, loop engine and convergence
+   * - double-precision model
+     - ``dv/model/tic_model_dp.cpp``
+     - the correction in double precision, for the 1 LSB bound
+   * - spur measurement
+     - ``dv/scripts/spur.py``
+     - NumPy FFT of the captured output, worst interleaving spur in dBFS
+
+The loop engine and the differentiator also have unit testbenches
+(``dv/unit/loop`` and ``dv/unit/diff``) that drive the unit's ports directly.
+
+Tests
+-----
+
+Tests marked perf are run only with ``PERF=1``. A build column lists the CI
+builds a test is restricted to; the other tests run in all three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Tests
+     - Builds
+   * - datapath
+     - ``latency_modes``, ``bypass_exact``, ``frozen_random_sets``,
+       ``double_model``, ``swap_full_range``, ``saturation_full_scale``,
+       ``model_arith_selfcheck``, ``frozen_after_tracking``,
+       ``osat_per_channel``, ``tracking_matches_act``
+     - all
+   * - datapath
+     - ``ch16_full_skew``
+     - largest
+   * - registers and swap timing
+     - ``regs_reset_values``, ``regs_rw_fields``, ``regs_illegal_writes``,
+       ``regs_pstrb``, ``use_case_override``, ``window_rewrite_12_14``,
+       ``window_rewrite_14_12``, ``window_24_holds_apply``,
+       ``apply_at_window_start``, ``apply_twice``, ``fg_write_at_swap``,
+       ``ctrl_write_at_window_start``, ``w1c_meets_event``,
+       ``irq_w1c_under_events``, ``read_at_swap``,
+       ``window_write_at_window_start``
+     - all
+   * - registers and swap timing
+     - ``window_rewrite_12_24``
+     - smallest
+   * - registers and swap timing
+     - ``window_rewrite_12_24_perf``, ``window_rewrite_24_12`` (perf)
+     - all
+   * - reset
+     - ``reset_under_traffic``, ``reset_apply_pending``, ``reset_first_cycle``,
+       ``reset_one_cycle``, ``reset_abandons_apb``, ``irq_overrange``,
+       ``reset_ovr_zero``, ``reset_drops_events``, ``reset_discards_result``
+     - all
+   * - statistics and qualifier
+     - ``stats_snapshot``
+     - all
+   * - statistics and qualifier
+     - ``stats_long_window`` (perf)
+     - smallest
+   * - loop, end to end
+     - ``track_exact``, ``review_pulsed_windows``,
+       ``review_enable_during_run``, ``review_override_mean_shift``
+     - all
+   * - random operations
+     - ``soak_random_ops``
+     - all
+   * - convergence
+     - ``converge_tone``, ``adc_bandwidth_spur``, ``hold_short``
+     - default
+   * - convergence
+     - ``converge_extreme`` (perf)
+     - default, largest
+   * - convergence
+     - ``review_nyquist_side``, ``review_clipping_channel`` (perf)
+     - default
+   * - convergence
+     - ``converge_tone_sweep``, ``converge_drop``, ``converge_noise_cold``,
+       ``converge_noise_cold_sched``, ``converge_noise_bands``,
+       ``converge_pulsed``, ``drift``, ``hold_all`` (perf)
+     - all
+
+``make -C dv list`` prints the tests of a build.
+
+Formal proofs
+-------------
+
+The proofs in ``formal/`` run under SymbiYosys in prove mode with the abc pdr
+engine, so every result is unbounded. They are built at ``NUM_CH`` 4,
+``DATA_W`` 10 and ``DIFF_TAPS`` 7. For every proof except ``regs``, the wrapper
+``tic_fv_top`` black-boxes ``tic_loop``, ``tic_stats``, ``tic_qual`` and
+``tic_regs``, so their outputs are free inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+   * - ``latency``
+     - ``o_valid`` follows ``i_valid`` by exactly 12 cycles and is low in reset
+   * - ``spacing``
+     - window starts are at least 12 cycles apart
+   * - ``swap``
+     - the epoch and the active bank change only together, and every word is
+       corrected by the bank that was active when it entered the ingest
+       pipeline, in ``tic_ingest`` and ``tic_diff``
+   * - ``swap_window``
+     - the ``swap`` properties with the window counter cut, so window starts
+       are free apart from their spacing
+   * - ``regs``
+     - ``tic_regs`` alone: APB response rules, no register change without a
+       legal write, legal held fields, the interrupt line
+
+Cover points
+------------
+
+The cover points are concurrent ``cover property`` statements in
+``dv/cover/tic_cover.sv``. Each unit gets its own cover module, bound into it
+with ``bind`` so that it sees the unit's internal signals and no RTL file
+changes. They are compiled only into the coverage builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Unit
+     - Event
+   * - ``cp_swap_override``
+     - ``tic_coef``
+     - a pending apply swaps the foreground bank in at a window start
+   * - ``cp_swap_loop``
+     - ``tic_coef``
+     - a loop result is swapped in at a window start
+   * - ``cp_swap_drop_mode``
+     - ``tic_coef``
+     - a pending loop result is discarded only because the mode left tracking
+       after the engine started
+   * - ``cp_swap_drop_enable``
+     - ``tic_coef``
+     - a pending loop result is discarded only because a loop enable that was
+       set at the engine's start was cleared
+   * - ``cp_swap_drop_window``
+     - ``tic_coef``
+     - a pending loop result is discarded only because a window started while
+       the engine ran
+   * - ``cp_apply_at_wstart``
+     - ``tic_coef``
+     - APPLY is written in a window-start cycle
+   * - ``cp_window_length_change``
+     - ``tic_coef``
+     - a new window length takes effect at a window start
+   * - ``cp_reset_apply_pending``
+     - ``tic_coef``
+     - reset is asserted while an apply is pending
+   * - ``cp_reset_loop_running``
+     - ``tic_coef``
+     - reset is asserted while the loop engine runs
+   * - ``cp_blk_empty``, ``cp_blk_overrange``, ``cp_blk_silence``,
+       ``cp_blk_tone_dc``, ``cp_blk_tone_alt``, ``cp_blk_near_dc``,
+       ``cp_blk_near_nyquist``
+     - ``tic_qual``
+     - a block is judged with that fail reason
+   * - ``cp_win_fill``, ``cp_win_gate``, ``cp_win_saturation``,
+       ``cp_win_bypass``, ``cp_win_not_tracking``, ``cp_win_apply``
+     - ``tic_qual``
+     - a window verdict carries that reason
+   * - ``cp_blk_neighbour_only``
+     - ``tic_stats``
+     - a block that passed is left out of the window sums because a neighbour
+       failed (from the third verdict after reset)
+   * - ``cp_stats_saturation``
+     - ``tic_stats``
+     - a window power or correlation sum saturates
+   * - ``cp_ovr_accepted``
+     - ``tic_stats``
+     - a word with an overrange flag is accepted into its block
+   * - ``cp_bypass_to_corrected``, ``cp_corrected_to_bypass``
+     - ``tic_stats``
+     - a valid bypass word is followed by a valid corrected word, and the
+       reverse
+   * - ``cp_clamp_offset``, ``cp_clamp_gain``, ``cp_clamp_skew``
+     - ``tic_loop``
+     - a loop run ends with that parameter at its clamp
+   * - ``cp_converged_rise``
+     - ``tic_loop``
+     - CONVERGED rises
+   * - ``cp_pslverr_unmapped``
+     - ``tic_regs``
+     - PSLVERR for an aligned address that maps no register
+   * - ``cp_pslverr_misaligned``
+     - ``tic_regs``
+     - PSLVERR for an address that is not word aligned
+   * - ``cp_pslverr_read_only``
+     - ``tic_regs``
+     - PSLVERR for a write to a read-only register
+   * - ``cp_pslverr_illegal_value``
+     - ``tic_regs``
+     - PSLVERR for a write of an illegal value to a writable register
+   * - ``cp_read_after_reset``, ``cp_write_after_reset``
+     - ``tic_regs``
+     - the setup phase of a read or a write falls in the first cycle after
+       reset
+   * - ``cp_w1c_meets_event``
+     - ``tic_regs``
+     - a W1C write clears a bit of STICKY_OVR, STICKY_OSAT, STICKY_MISC or
+       IRQ_STATUS in the cycle a new event sets it
+   * - ``cp_irq_converged``, ``cp_irq_saturation``, ``cp_irq_freeze``
+     - ``tic_regs``
+     - the IRQ_STATUS bit is set from clear
+   * - ``cp_output_saturation``
+     - ``tic_regs``
+     - an output sample saturates
+
+Coverage target
+---------------
+
+``make coverage`` builds the three CI builds with ``COVERAGE=1``, which adds
+line and user coverage and the cover modules, and runs their CI tests (no perf
+tests). The data of the three builds is merged with ``verilator_coverage``.
+``scripts/coverage.py`` then requires at least 90% of the RTL lines and of the
+RTL branches, and at least one hit of every cover point named in
+``dv/cover/tic_cover.sv``. It prints the hit count of each cover point and
+fails, naming them, when any is not hit. Cover points cannot be excluded.
+
+Four cover points are not reached by the CI tests, so the target fails on
+them until a test is added:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reason
+   * - ``cp_stats_saturation``, ``cp_win_saturation``
+     - A window sum saturates only with a full-scale stream over a window of
+       2^24 samples, which ``stats_long_window`` (perf, smallest build) drives.
+       That run is too long for CI.
+   * - ``cp_clamp_offset``
+     - No CI test drives the offset state to its clamp. The gain and skew
+       clamps are reached.
+   * - ``cp_swap_drop_window``
+     - Window starts during an engine run do occur in the CI tests, but every
+       such result was also dropped because the mode or an enable changed, or
+       was overtaken by an apply or a reset. A directed test must cross a
+       window start with the engine running and leave mode and enables alone.
+
+Only RTL files count towards the line and branch figures. The regions left out
+are listed with their reasons in ``scripts/coverage_exclude.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Reason
+   * - ``rtl/tic_diff.sv`` lines 51 to 146
+     - constant functions of the adder tree, evaluated at elaboration and never
+       run in simulation
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists deliberate faults in the RTL, each with the
+unit, file, line, the original and the faulty text, and the test that is
+expected to catch it. ``scripts/mutants.py`` applies each fault to a copy of
+``rtl/`` under ``build/mutants/``, never to ``rtl/`` itself, runs the named
+test in the copy and records the status: killed, survived, build error,
+timeout, or equivalent with the reason the fault cannot be seen.
+
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+   * - ``make test``
+     - the CI tests of the three builds, both unit testbenches and the
+       coefficient check
+   * - ``make perf``
+     - the CI and perf tests of the three builds
+   * - ``make sweep``
+     - the CI tests at the parameter sets of the sweep, after lint and
+       elaboration of each
+   * - ``make formal``
+     - the five proofs
+   * - ``make coverage``
+     - the coverage builds, line and branch figures and cover points
+   * - ``make mutants``
+     - every mutant of the table against its test

@@ -1,0 +1,1 @@
+dv/cover/tic_cover.sv
