@@ -271,7 +271,7 @@ TIC_TEST(stats_snapshot, TIC_ALL) {
 
 // WIN_LOG2 rewritten from 12 to 24 and from 24 to 12 in the middle of a window,
 // with a full-scale stream that saturates S2 in the long window
-TIC_TEST(stats_long_window, TIC_PERF | TIC_CFG_SMALL) {
+TIC_TEST(stats_long_window, TIC_CFG_SMALL) {
   EstEnv env(tb);
   const int32_t fs = tb.sample_max();
   tb.set_source([&tb, fs](uint64_t) {
