@@ -84,8 +84,10 @@ coverage:
 	$(PYTHON) scripts/coverage.py --info $(COV_DIR)/merged.info --exclude scripts/coverage_exclude.txt --min 90
 
 # mutants
+MUTANT_JOBS ?= 6
+
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_FLAGS)
 
 # synthesis and layout
 SYN_SETS := 8-12-15 16-14-23

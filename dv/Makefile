@@ -52,9 +52,15 @@ VFLAGS += -GNUM_CH=$(NUM_CH) -GDATA_W=$(DATA_W) -GDIFF_TAPS=$(DIFF_TAPS)
 VFLAGS += --Mdir $(BUILD_DIR)/obj -o $(SIM)
 VFLAGS += -CFLAGS "-std=c++17 -I$(ROOT)/dv/tb -I$(ROOT)/dv/model -I$(ROOT)/include"
 VFLAGS += -CFLAGS "-DTIC_NUM_CH=$(NUM_CH) -DTIC_DATA_W=$(DATA_W) -DTIC_DIFF_TAPS=$(DIFF_TAPS) -DTIC_CFG_ID=$(CFG_ID)"
-VFLAGS += -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+# mutant copies build with a lighter optimisation level (OPT=-O1)
+OPT ?=
+ifeq ($(OPT),)
+  VFLAGS += -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+else
+  VFLAGS += -MAKEFLAGS "OPT_FAST=$(OPT) OPT_SLOW=$(OPT) OPT_GLOBAL=$(OPT)"
+endif
 ifeq ($(COVERAGE),1)
-  VFLAGS += --coverage-line --coverage-user
+  VFLAGS += --coverage-line --coverage-user -f dv/cover/tic_cover.f
 endif
 
 RUN_ARGS := --seed $(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)

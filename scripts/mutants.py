@@ -24,8 +24,8 @@ HEADER = """\
 # to a copy of rtl/ under build/mutants/<id>/, never to rtl/ itself, to show
 # that the named test catches it. The test column is a make call run in the
 # copy (directory, target, variables). Status is pending, killed, survived,
-# build error, timeout, error, or "equivalent" followed by the reason the fault
-# cannot be seen.
+# build error, timeout, error, "equivalent" followed by the reason the fault
+# cannot be seen, or "waived" followed by the reason it is left uncaught.
 # ready:
 """
 
@@ -287,11 +287,12 @@ def run_make(directory, args, log, timeout):
     return proc.returncode
 
 
-def run_test(directory, test, timeout):
+def run_test(directory, test, timeout, settings):
     words = test.split()
     if len(words) < 2 or not TEST_DIR.match(words[0]):
         return "error", f"test column is not '<dv dir> <target> [VAR=value]': {test!r}"
-    variables = [word for word in words[2:] if "=" in word]
+    variables = settings + [word for word in words[2:] if "=" in word]
+    words = words[:2] + variables
     start = time.time()
 
     # build on its own first, so that a build failure is never taken for a kill
@@ -315,7 +316,7 @@ def run_test(directory, test, timeout):
     return "survived", f"{passed} passed, 0 failed, {elapsed}"
 
 
-def run_mutant(row, timeout):
+def run_mutant(row, timeout, settings):
     dest = WORK / row["id"]
     copy_tree(dest)
     target = dest / row["file"]
@@ -328,13 +329,13 @@ def run_mutant(row, timeout):
     indent = re.match(r"^(\s*)", lines[index]).group(1)
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    return run_test(dest, row["test"], timeout)
+    return run_test(dest, row["test"], timeout, settings)
 
 
-def run_baseline(test, index, timeout):
-    dest = WORK / f"baseline{index}"
+def run_baseline(test, timeout, settings):
+    dest = WORK / f"baseline-{hashlib.sha1(test.encode()).hexdigest()[:8]}"
     copy_tree(dest)
-    return run_test(dest, test, timeout)
+    return run_test(dest, test, timeout, settings)
 
 
 def run(args):
@@ -347,8 +348,12 @@ def run(args):
     else:
         units = args.units.split(",") if args.units else ready_units(header)
         chosen = [row for row in rows if row["unit"] in units]
-    chosen = [row for row in chosen if not row["status"].startswith("equivalent")]
-    if not chosen:
+    proofs = [row for row in chosen if row["status"].startswith("equivalent")]
+    waived = [row for row in chosen if row["status"].startswith("waived")]
+    chosen = [row for row in chosen if not row["status"].startswith(("equivalent", "waived"))]
+    for row in waived:
+        print(f"{row['id']} not run, {row['status']}")
+    if not chosen and not proofs:
         print("mutants: no rows selected (mark units in the '# ready:' line of the table)")
         return 1
 
@@ -358,22 +363,44 @@ def run(args):
         results[row["id"]] = ("error", "no catching test named")
     chosen = [row for row in chosen if row["test"] != "-"]
 
-    # each named test must pass on the unchanged copy before a failure counts as a kill
-    tests = sorted({row["test"] for row in chosen})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {test: pool.submit(run_baseline, test, n, args.timeout) for n, test in enumerate(tests)}
-        baseline = {test: future.result() for test, future in futures.items()}
-    for test, (status, detail) in baseline.items():
-        print(f"baseline {test}: {detail}")
-    good = [row for row in chosen if baseline[row["test"]][0] == "survived"]
+    # each named test must pass on the unchanged copy before a failure counts as
+    # a kill, and the baselines share the pool with the mutants to keep it full
+    groups = {}
     for row in chosen:
-        if row not in good:
-            results[row["id"]] = ("error", "test fails on the unchanged design")
+        words = row["test"].split()
+        key = " ".join(word for word in words if not word.startswith("TEST="))
+        names = [word[5:] for word in words if word.startswith("TEST=")]
+        selection = groups.setdefault(key, set())
+        if names and selection is not None:
+            selection.update(",".join(names).split(","))
+        elif not names:
+            groups[key] = None
+    tests = {key: key + (f" TEST={','.join(sorted(names))}" if names else "") for key, names in groups.items()}
 
+    def group_of(row):
+        return " ".join(word for word in row["test"].split() if not word.startswith("TEST="))
+
+    threads = max(2, -(-(os.cpu_count() or 2) // args.jobs))
+    settings = [f"JOBS={threads}"] + ([f"OPT={args.opt}"] if args.opt else [])
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {row["id"]: pool.submit(run_mutant, row, args.timeout) for row in good}
-        for row_id, future in futures.items():
-            results[row_id] = future.result()
+        baseline_futures = {
+            key: pool.submit(run_baseline, test, args.timeout, settings) for key, test in sorted(tests.items())
+        }
+        mutant_futures = {row["id"]: pool.submit(run_mutant, row, args.timeout, settings) for row in chosen}
+        proof_futures = {row["id"]: pool.submit(prove_row, row) for row in proofs}
+        baseline = {test: future.result() for test, future in baseline_futures.items()}
+        for key, (status, detail) in baseline.items():
+            print(f"baseline {tests[key]}: {status}, {detail}", flush=True)
+        for row in chosen:
+            outcome = mutant_futures[row["id"]].result()
+            if baseline[group_of(row)][0] != "survived":
+                outcome = ("error", "test fails on the unchanged design")
+            results[row["id"]] = outcome
+            print(f"{row['id']} {outcome[0]}: {outcome[1]}", flush=True)
+        for row in proofs:
+            outcome = proof_futures[row["id"]].result()
+            results[row["id"]] = outcome
+            print(f"{row['id']} {outcome[0]}: {outcome[1]}", flush=True)
 
     report = ["\t".join(["id", "unit", "kind", "result", "detail"])]
     for row in rows:
@@ -381,7 +408,7 @@ def run(args):
             status, detail = results[row["id"]]
             report.append("\t".join([row["id"], row["unit"], row["kind"], status, detail]))
             print(f"{row['id']} {row['unit']:<11} {row['kind']:<8} {status:<9} {detail}")
-            if args.update:
+            if args.update and status != "equivalent":
                 row["status"] = status
     WORK.mkdir(parents=True, exist_ok=True)
     (WORK / "results.tsv").write_text("\n".join(report) + "\n")
@@ -389,8 +416,90 @@ def run(args):
         write_table(Path(args.table), header, rows)
 
     killed = sum(1 for status, _ in results.values() if status == "killed")
-    print(f"mutants: {killed} killed of {len(results)}")
-    return 0 if killed == len(results) else 1
+    proven = sum(1 for status, _ in results.values() if status == "equivalent")
+    print(f"mutants: {killed} killed and {proven} proven equivalent of {len(results)}")
+    return 0 if killed + proven == len(results) else 1
+
+
+# parameters of the three CI builds for a unit's own proof
+PROOF_SETS = {"NUM_CH": ["8", "4", "16"], "DATA_W": ["12", "10", "14"], "DIFF_TAPS": ["15", "7", "23"]}
+
+EQUIV_SCRIPT = """\
+read_slang -D SYNTHESIS {gold} --top {unit} {params}
+hierarchy -top {unit}
+proc
+memory
+flatten
+rename {unit} gold
+design -stash gold
+read_slang -D SYNTHESIS {gate} --top {unit} {params}
+hierarchy -top {unit}
+proc
+memory
+flatten
+rename {unit} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+opt_clean
+equiv_simple -seq 4
+equiv_induct -seq 4
+equiv_status -assert
+"""
+
+
+def unit_params(unit_file):
+    text = unit_file.read_text()
+    header = text[: text.find(");")]
+    return [name for name in PROOF_SETS if re.search(rf"parameter\s+int\s+{name}\b", header)]
+
+
+def prove_row(row):
+    dest = WORK / f"{row['id']}-equiv"
+    copy_tree(dest)
+    target = dest / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or code_part(lines[index]).strip() != row["old"]:
+        return "error", f"line {row['line']} of {row['file']} no longer reads {row['old']!r}"
+    lines[index] = re.match(r"^(\s*)", lines[index]).group(1) + row["new"] + "\n"
+    target.write_text("".join(lines))
+    sources = [text.strip() for text in (ROOT / "rtl" / "tic.f").read_text().splitlines() if text.strip()]
+    gold = " ".join(str(ROOT / name) for name in sources)
+    gate = " ".join(str(dest / name) for name in sources)
+    names = unit_params(ROOT / row["file"])
+    # abc hangs on this machine's TMPDIR, so yosys runs with the default one
+    env = {key: value for key, value in os.environ.items() if key != "TMPDIR"}
+    for n in range(3):
+        params = " ".join(f"-G {name}={PROOF_SETS[name][n]}" for name in names)
+        script = dest / f"equiv{n}.ys"
+        script.write_text(EQUIV_SCRIPT.format(gold=gold, gate=gate, unit=row["unit"], params=params))
+        log = dest / f"equiv{n}.log"
+        try:
+            proc = subprocess.run(
+                ["yosys", "-q", "-l", str(log), "-s", str(script)], env=env, capture_output=True, timeout=1200
+            )
+        except subprocess.TimeoutExpired:
+            return "not proven", f"{params or 'no parameters'}, no result within 1200 s"
+        if proc.returncode:
+            return "not proven", f"{params or 'no parameters'}, see {log.relative_to(ROOT)}"
+    return "equivalent", "proven for the three CI builds"
+
+
+def equiv(args):
+    _, rows = read_table(Path(args.table))
+    chosen = [row for row in rows if row["id"] in args.ids.split(",")]
+    if not chosen:
+        print("mutants: no rows selected")
+        return 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {row["id"]: pool.submit(prove_row, row) for row in chosen}
+        outcomes = {row_id: future.result() for row_id, future in futures.items()}
+    for row_id, (status, detail) in outcomes.items():
+        print(f"{row_id} {status}: {detail}")
+    return 0 if all(status == "equivalent" for status, _ in outcomes.values()) else 1
 
 
 def main():
@@ -404,8 +513,14 @@ def main():
     run_parser.add_argument("--ids", help="comma-separated row ids")
     run_parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds per test")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--opt", default="-O1", help="C++ optimisation of the top-level builds, empty for the usual")
     run_parser.add_argument("--update", action="store_true", help="write results into the status column")
+    equiv_parser = sub.add_parser("equiv", help="prove rows equivalent to the design with yosys")
+    equiv_parser.add_argument("--ids", required=True, help="comma-separated row ids")
+    equiv_parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
+    if args.mode == "equiv":
+        return equiv(args)
     if args.mode == "draw":
         draw(args)
         return 0

@@ -11,6 +11,7 @@ suites=(
   "dv-large|make -C dv run CFG=large"
   "unit-diff|make -C dv/unit/diff test"
   "unit-loop|make -C dv/unit/loop test"
+  "unit-coef|make -C dv/unit/coef test"
   "coef-check|$python scripts/gen_diff_coef.py --check"
 )
 
