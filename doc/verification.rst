@@ -38,8 +38,9 @@ from the RTL:
      - ``dv/scripts/spur.py``
      - NumPy FFT of the captured output, worst interleaving spur in dBFS
 
-The loop engine and the differentiator also have unit testbenches
-(``dv/unit/loop`` and ``dv/unit/diff``) that drive the unit's ports directly.
+The loop engine, the differentiator and the pipeline head also have unit
+testbenches (``dv/unit/loop``, ``dv/unit/diff`` and ``dv/unit/coef``) that
+drive the unit's ports directly.
 
 Tests
 -----
@@ -86,8 +87,11 @@ builds a test is restricted to; the other tests run in all three.
      - ``stats_snapshot``
      - all
    * - statistics and qualifier
-     - ``stats_long_window`` (perf)
+     - ``stats_long_window``
      - smallest
+   * - loop clamps
+     - ``offset_clamp``
+     - all
    * - loop, end to end
      - ``track_exact``, ``review_pulsed_windows``,
        ``review_enable_during_run``, ``review_override_mean_shift``
@@ -276,7 +280,13 @@ unit, file, line, the original and the faulty text, and the test that is
 expected to catch it. ``scripts/mutants.py`` applies each fault to a copy of
 ``rtl/`` under ``build/mutants/``, never to ``rtl/`` itself, runs the named
 test in the copy and records the status: killed, survived, build error,
-timeout, or equivalent with the reason the fault cannot be seen.
+timeout, equivalent with the reason the fault cannot be seen, or waived with
+the reason it is left uncaught. A failing test counts as a kill only if the
+same test passes on the unchanged copy, and a build error or a time-out is
+never a kill. Equivalent rows are proved again with Yosys ``equiv_induct`` at
+every run. Waived rows are not run, and at most two rows may be waived.
+``make mutants`` runs the rows of the units named on the table's ``# ready:``
+line and fails unless every one is killed or proved equivalent.
 
 Make targets
 ------------
@@ -287,7 +297,7 @@ Make targets
    * - Target
      - Runs
    * - ``make test``
-     - the CI tests of the three builds, both unit testbenches and the
+     - the CI tests of the three builds, the three unit testbenches and the
        coefficient check
    * - ``make perf``
      - the CI and perf tests of the three builds
@@ -299,4 +309,4 @@ Make targets
    * - ``make coverage``
      - the coverage builds, line and branch figures and cover points
    * - ``make mutants``
-     - every mutant of the table against its test
+     - the mutants of the ready units against their tests
