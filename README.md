@@ -62,7 +62,7 @@ make pnr        # ASAP7 layout unit by unit
 
 The CI builds are the default (8, 12, 15), the smallest (4, 10, 7) and the
 largest (16, 14, 23). `.ci/run` installs what is missing and runs lint, elab,
-test, formal and mutants. The tools are Verilator 5.052, Yosys with
+formal, coverage, mutants and test. The tools are Verilator 5.052, Yosys with
 read_slang, slang, Verible, SymbiYosys, g++ and python3 with NumPy.
 
 The design is too large to route whole, so `make pnr` runs the stock
