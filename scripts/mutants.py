@@ -470,7 +470,7 @@ def prove_row(row):
     gold = " ".join(str(ROOT / name) for name in sources)
     gate = " ".join(str(dest / name) for name in sources)
     names = unit_params(ROOT / row["file"])
-    # abc hangs on this machine's TMPDIR, so yosys runs with the default one
+    # abc hangs under a long TMPDIR, so yosys runs with the default one
     env = {key: value for key, value in os.environ.items() if key != "TMPDIR"}
     for n in range(3):
         params = " ".join(f"-G {name}={PROOF_SETS[name][n]}" for name in names)
