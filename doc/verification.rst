@@ -173,9 +173,6 @@ changes. They are compiled only into the coverage builds.
      - ``tic_coef``
      - a pending loop result is discarded only because a loop enable that was
        set at the engine's start was cleared
-   * - ``cp_wstart_during_run``
-     - ``tic_coef``
-     - a window starts while the loop engine runs, which cancels its result
    * - ``cp_apply_at_wstart``
      - ``tic_coef``
      - APPLY is written in a window-start cycle
@@ -256,9 +253,12 @@ RTL branches, and at least one hit of every cover point named in
 fails, naming them, when any is not hit. Cover points cannot be excluded.
 
 The saturation points are reached by ``stats_long_window`` on the smallest
-build, and the offset clamp by ``offset_clamp``. A window start during an
-engine run is counted whatever else cancels the result, because in the CI
-tests it has always come with another cause.
+build, and the offset clamp by ``offset_clamp``. A window start while the loop
+engine runs has no cover point, because it cannot happen at the top level with
+legal settings: the verdict arrives within the first block of a window and the
+engine needs at most 261 cycles, so it is done long before the shortest window
+(1,024 cycles) ends. The rule that cancels such a result is exercised by the
+``tic_coef`` unit testbench (``window_at_start`` and ``window_inside_run``).
 
 Only RTL files count towards the line and branch figures. The regions left out
 are listed with their reasons in ``scripts/coverage_exclude.txt``:

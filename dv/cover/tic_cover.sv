@@ -59,8 +59,6 @@ module tic_cover_coef
   cp_swap_drop_enable :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     dropped && cleared && !left && !crossed_r);
-  cp_wstart_during_run :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wstart && i_busy);
 
   // writes meeting the window start
   cp_apply_at_wstart :
