@@ -71,9 +71,11 @@ OpenROAD flow on one unit at a time from `syn/config.mk` and
 
 ## Measured results
 
-Figures from this session's runs. Spurs are the largest interleaving spur in
-dBFS of a -1 dBFS tone, measured by NumPy's FFT on the captured output after
-2^24 aggregate samples. Use-case runs are at seed 1.
+Spurs are the largest interleaving spur in dBFS of a -1 dBFS tone, measured
+by NumPy's FFT on the captured output after 2^24 aggregate samples. Use-case
+runs are at seed 1. The synthesis figures were taken before the last change to
+`tic_stats` and `tic_qual` (the per-block overrange count), which has not been
+synthesized since.
 
 | What | Measured | Target | Make target (test) |
 |---|---|---|---|
@@ -95,10 +97,12 @@ dBFS of a -1 dBFS tone, measured by NumPy's FFT on the captured output after
 | spur target after the blind input ends | -79.7 to -89.5 dBFS | -72 dBFS | `make perf` (hold_all) |
 | clipping channel, offset bias against a clean run | 0.00 units | 82 units | `make perf` (review_clipping_channel) |
 | cells, (8, 12, 15) and (16, 14, 23) | 267,624 and 377,561 | | `make synth` |
-| worst register-to-register setup slack at 3.0 ns, WC, before placement | +1,134 ps (largest build) | 0 or more | `make synth` |
+| worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock | +1,183 and +1,227 ps (`tic_loop`) | 0 or more | `make synth` |
+| worst input-to-output path (`i_paddr` to `o_pslverr`) | +322 and +319 ps | 0 or more | `make synth` |
 | `tic_coef` at (4, 10, 7) routed | 0 DRC, setup +991 ps, hold +14.7 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef UNIT_PARAMS=4-10-7` |
-| proofs of latency, spacing, swap and register rules | 5 unbounded, 4 s to 194 s | all pass | `make formal` |
+| proofs of latency, spacing, swap and register rules | 5 unbounded, each under 4 minutes | all pass | `make formal` |
 | RTL line and branch coverage, three CI builds | 99.1% and 98.2% | 90% | `make coverage` |
+| cover points of the test plan | 41 of 41 hit | all | `make coverage` |
 | planted faults (deliberate test bugs on copies) | 27 killed, 1 proven equivalent, 2 waived of 30 | 30, at most 2 waived | `make mutants` |
 
 ## Known issues
