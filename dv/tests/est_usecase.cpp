@@ -57,6 +57,22 @@ void extreme_pattern(AdcModel& adc) {
   adc.commit();
 }
 
+void set_pulsed(Tb& tb, const AdcModel& adc, AdcModel& quiet, AdcSource& src) {
+  const uint64_t period = 3333;
+  const uint64_t burst = 667;
+  for (int c = 0; c < tb.num_ch(); ++c) quiet.channel(c) = adc.channel(c);
+  quiet.commit();
+  src.override_word = [&quiet, period, burst](uint64_t cycle, Word& w) {
+    int32_t codes[AdcModel::kLanes];
+    uint16_t ovr = 0;
+    quiet.next_word(codes, &ovr);
+    if (cycle % period < burst) return false;
+    for (int l = 0; l < kLanes; ++l) w.s[l] = codes[l];
+    w.ovr = ovr;
+    return true;
+  };
+}
+
 void run_words(Tb& tb, uint64_t words) {
   const uint64_t target = tb.cycle() + words;
   if (tb.cycle() < target) tb.step(target - tb.cycle());

@@ -37,6 +37,10 @@ void cold_start(Tb& tb);
 // one channel at +max and the rest at -max
 void extreme_pattern(AdcModel& adc);
 
+// 2 us bursts every 10 us: outside the bursts the source plays quiet, a copy of
+// the converter's channels with no signal
+void set_pulsed(Tb& tb, const AdcModel& adc, AdcModel& quiet, AdcSource& src);
+
 // runs the given number of word cycles
 void run_words(Tb& tb, uint64_t words);
 

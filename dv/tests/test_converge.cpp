@@ -226,20 +226,8 @@ TIC_TEST(converge_pulsed, TIC_PERF) {
   AdcSource src(tb, adc);
   const double f0 = random_tone(tb);
   adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
-  const uint64_t period = 3333;
-  const uint64_t burst = 667;
   AdcModel quiet(tb.num_ch(), tb.data_w(), tb.seed() + 1);
-  for (int c = 0; c < tb.num_ch(); ++c) quiet.channel(c) = adc.channel(c);
-  quiet.commit();
-  src.override_word = [&quiet, period, burst](uint64_t cycle, Word& w) {
-    int32_t codes[AdcModel::kLanes];
-    uint16_t ovr = 0;
-    quiet.next_word(codes, &ovr);
-    if (cycle % period < burst) return false;
-    for (int l = 0; l < kLanes; ++l) w.s[l] = codes[l];
-    w.ovr = ovr;
-    return true;
-  };
+  set_pulsed(tb, adc, quiet, src);
   cold_start(tb);
   run_words(tb, 2 * kConvergeWords);
   src.override_word = nullptr;

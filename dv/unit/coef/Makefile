@@ -28,7 +28,7 @@ build-%:
 	@cd $(ROOT) && verilator --cc --exe --build -j $(JOBS) --top-module tic_coef \
 	  --assert -Wall -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
 	  -GNUM_CH=$* $(RTL) --Mdir $(BUILD_DIR)/$*/obj -o $(BUILD_DIR)/$*/tb_coef \
-	  -CFLAGS "-std=c++17 -O2 -DNUM_CH=$*" \
+	  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/unit -DNUM_CH=$*" \
 	  dv/unit/coef/tb_coef.cpp > $(BUILD_DIR)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/$*/build.log; exit 1; }
 

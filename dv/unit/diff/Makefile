@@ -31,7 +31,7 @@ build-%:
 	  --assert -Wall -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
 	  -GNUM_CH=$(call param,1) -GDIFF_TAPS=$(call param,2) \
 	  $(RTL) --Mdir $(BUILD_DIR)/$*/obj -o $(BUILD_DIR)/$*/tb_diff \
-	  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model -DNUM_CH=$(call param,1) -DDIFF_TAPS=$(call param,2)" \
+	  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model -I$(ROOT)/dv/unit -DNUM_CH=$(call param,1) -DDIFF_TAPS=$(call param,2)" \
 	  dv/unit/diff/tb_diff.cpp > $(BUILD_DIR)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/$*/build.log; exit 1; }
 

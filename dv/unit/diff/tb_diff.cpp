@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vtic_diff.h"
+#include "port_bits.h"
 #include "tic_diff_coef.h"
 #include "verilated.h"
 
@@ -38,47 +39,6 @@ constexpr uint8_t kTagWstart = 1u << 3;
 constexpr uint8_t kTagBypass = 1u << 2;
 constexpr uint8_t kTagApply = 1u << 1;
 constexpr uint8_t kTagTracking = 1u << 0;
-
-// port access for wide and narrow signals
-template <std::size_t N>
-void put_bits(VlWide<N>& sig, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; ++i) {
-    const int bit = lsb + i;
-    const uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1u) {
-      sig[bit / 32] |= mask;
-    } else {
-      sig[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename T>
-std::enable_if_t<std::is_integral_v<T>> put_bits(T& sig, int lsb, int width, uint64_t value) {
-  const uint64_t mask = ((width == 64) ? ~0ull : ((1ull << width) - 1)) << lsb;
-  sig = static_cast<T>((static_cast<uint64_t>(sig) & ~mask) | ((value << lsb) & mask));
-}
-
-template <std::size_t N>
-uint64_t get_bits(const VlWide<N>& sig, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    const int bit = lsb + i;
-    value |= static_cast<uint64_t>((sig[bit / 32] >> (bit % 32)) & 1u) << i;
-  }
-  return value;
-}
-
-template <typename T>
-std::enable_if_t<std::is_integral_v<T>, uint64_t> get_bits(const T& sig, int lsb, int width) {
-  return (static_cast<uint64_t>(sig) >> lsb) & ((1ull << width) - 1);
-}
-
-int64_t sign_extend(uint64_t value, int width) {
-  const uint64_t sign = 1ull << (width - 1);
-  value &= (1ull << width) - 1;
-  return static_cast<int64_t>(value ^ sign) - static_cast<int64_t>(sign);
-}
 
 // floor division by a power of two
 int64_t floor_shift(int64_t value, int shift) {
