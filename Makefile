@@ -19,7 +19,7 @@ SLANG_PARAMS = -G NUM_CH=$(call param,1) -G DATA_W=$(call param,2) -G DIFF_TAPS=
 
 .SECONDARY:
 
-.PHONY: all lint lint-format lint-verible elab test coef sweep perf formal coverage mutants synth pnr clean
+.PHONY: all lint lint-format lint-verible elab test coef sweep perf formal formal-full coverage mutants synth pnr clean
 
 all: lint elab test
 
@@ -68,6 +68,9 @@ perf:
 
 formal:
 	$(MAKE) -C formal all
+
+formal-full:
+	$(MAKE) -C formal full
 
 # coverage
 COV_DIR := $(INFRA_BUILD)/coverage

@@ -33,7 +33,7 @@ First review
      - Each stage that applies a coefficient keeps its own copy and loads it
        when the window-start word reaches it.
      - ``swap_full_range``, ``frozen_random_sets``, the ``swap`` and
-       ``swap_window`` proofs of ``make formal``
+       ``swap_window`` proofs of ``make formal-full``
    * - DR-3 differentiator ripple
      - A loop converged at 0.372 fs and probed at 0.40 fs leaves the skew times
        the ripple of H(w)/w, -70.6 dBFS with a least-squares design.

@@ -145,6 +145,10 @@ engine, so every result is unbounded. They are built at ``NUM_CH`` 4,
      - ``tic_regs`` alone: APB response rules, no register change without a
        legal write, legal held fields, the interrupt line
 
+``swap_window`` assumes only that window starts are at least 12 cycles apart,
+and ``spacing`` proves that of the real counter, so the two together cover
+``swap``. The uncut ``swap`` proof is kept as a cross-check outside CI.
+
 Cover points
 ------------
 
@@ -305,7 +309,10 @@ Make targets
      - the CI tests at the parameter sets of the sweep, after lint and
        elaboration of each
    * - ``make formal``
-     - the five proofs
+     - the proofs ``latency``, ``spacing``, ``swap_window`` and ``regs``
+   * - ``make formal-full``
+     - the same and ``swap``, whose run time varies from 2 to more than
+       12 minutes
    * - ``make coverage``
      - the coverage builds, line and branch figures and cover points
    * - ``make mutants``

@@ -51,6 +51,7 @@ make test       # unit and top-level tests of the three CI builds
 make lint       # Verilator -Wall, slang and Verible on the CI builds
 make elab       # Yosys elaboration with latch, loop and driver checks
 make formal     # SymbiYosys proofs of latency, swap and register rules
+make formal-full  # the same and the swap proof on the uncut window counter
 make coverage   # line and branch coverage of rtl/ and the cover points
 make mutants    # the planted-fault table against its catching tests
 make perf       # use-case and convergence runs
@@ -100,7 +101,8 @@ synthesized since.
 | worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock | +1,183 and +1,227 ps (`tic_loop`) | 0 or more | `make synth` |
 | worst input-to-output path (`i_paddr` to `o_pslverr`) | +322 and +319 ps | 0 or more | `make synth` |
 | `tic_coef` at (4, 10, 7) routed | 0 DRC, setup +991 ps, hold +14.7 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef UNIT_PARAMS=4-10-7` |
-| proofs of latency, spacing, swap and register rules | 5 unbounded, each under 4 minutes | all pass | `make formal` |
+| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded, each under 3 minutes | all pass | `make formal` |
+| swap proof on the uncut window counter | unbounded, 2 to 4 minutes in three runs, more than 12 in a fourth | pass | `make formal-full` |
 | RTL line and branch coverage, three CI builds | 99.1% and 98.2% | 90% | `make coverage` |
 | cover points of the test plan | 41 of 41 hit | all | `make coverage` |
 | planted faults (deliberate test bugs on copies) | 27 killed, 1 proven equivalent, 2 waived of 30 | 30, at most 2 waived | `make mutants` |
