@@ -141,6 +141,9 @@ synthesized since.
 - The estimation model starts the loop engine in its verdict cycle, while the
   RTL starts it 24 to 36 cycles later. Tests keep CTRL writes out of that
   interval.
+- The uncut swap proof finished in 2 to 4 minutes in three runs and had not
+  finished after 12 minutes in a fourth, so CI relies on `swap_window` with
+  `spacing` and the uncut proof runs under `make formal-full`.
 - The formal wrappers bind to internal signal names of `tic_coef`,
   `tic_ingest` and `tic_diff`, so a rename breaks the proofs.
 
