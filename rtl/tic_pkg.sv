@@ -51,6 +51,10 @@ package tic_pkg;
   // a block with more overranged words than BLK_WORDS >> OVR_BLOCK_SHIFT is blind
   localparam int OVR_BLOCK_SHIFT = 6;
 
+  // sub-block tone test and the statistics delay that waits for its verdicts
+  localparam int SUB_WORDS_LOG2 = 3;
+  localparam int QUAL_DELAY = 24;
+
   // loop engine
   localparam int LOOP_CYCLES_MAX = 512;
 
