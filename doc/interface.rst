@@ -351,7 +351,7 @@ W1S write one to set.
      - CONV_OFF
      - [15:0]
      - RW
-     - 16384
+     - 16384 x 2^(DATA_W - 12), at most 65535
      - convergence threshold of an offset update, loop-state units
    * - 0x028
      - CONV_GAIN

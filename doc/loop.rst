@@ -410,9 +410,10 @@ largest residual left at that point and the worst image it can cause.
      -
      -
 
-The offset unit is tied to the input LSB, so the same spur margin needs
-CONV_OFF scaled by ``2^(DATA_W - 12)``, that is 4096 at ``DATA_W`` 10 and
-65535 at ``DATA_W`` 14.
+The table is for ``DATA_W`` 12. The offset unit is tied to the input LSB, so
+the same spur margin needs CONV_OFF scaled by ``2^(DATA_W - 12)``, and its
+reset value is scaled that way and saturated to the field: 4096 at ``DATA_W``
+10, 8192 at 11, 32768 at 13 and 65535 at 14.
 
 Steady updates that do not come from a residual are larger than the residual
 they leave. A coherent tone leaves a channel mean of alternating sign in

@@ -74,6 +74,10 @@
 #define TIC_WIN_LOG2_MIN         12u
 #define TIC_WIN_LOG2_MAX         24u
 
+/* CONV_OFF reset value: 16384 scaled by 2^(data_w - 12), saturated */
+#define TIC_CONV_OFF_RESET(data_w) \
+  ((data_w) >= 14 ? 65535u : 4096u << ((data_w) - 10))
+
 /* STEP */
 #define TIC_STEP_KO(v)           ((uint32_t)(v) & 0xFu)
 #define TIC_STEP_KG(v)           (((uint32_t)(v) & 0xFu) << 8)

@@ -122,7 +122,7 @@ package tic_pkg;
   localparam logic [3:0] KG_RESET = 4'd4;
   localparam logic [3:0] KS_RESET = 4'd4;
   localparam logic [4:0] KL_RESET = 5'd0;
-  localparam logic [15:0] CONV_OFF_RESET = 16'd16384;
+  localparam int CONV_OFF_RESET_12 = 16384;
   localparam logic [15:0] CONV_GAIN_RESET = 16'd32768;
   localparam logic [15:0] CONV_SKEW_RESET = 16'd4096;
   localparam logic [7:0] CONV_WINDOWS_RESET = 8'd48;
@@ -132,6 +132,17 @@ package tic_pkg;
   localparam logic [15:0] RHO_NYQ_TH_RESET = 16'd55706;
   localparam logic [7:0] GATE_MAX_RESET = 8'd128;
   localparam logic [7:0] MIN_FILL_RESET = 8'd16;
+
+  // the offset unit follows the input lsb, so the threshold scales with DATA_W
+  function automatic logic [15:0] conv_off_reset(input int data_w);
+    longint scaled;
+    if (data_w >= 12) begin
+      scaled = longint'(CONV_OFF_RESET_12) << (data_w - 12);
+    end else begin
+      scaled = longint'(CONV_OFF_RESET_12) >> (12 - data_w);
+    end
+    return (scaled > 65535) ? 16'hFFFF : 16'(scaled);
+  endfunction
 
   // register map, byte addresses
   localparam int APB_ADDR_W = 12;

@@ -459,7 +459,7 @@ module tic_regs
           kg: KG_RESET,
           ks: KS_RESET,
           kl: KL_RESET,
-          conv_off: CONV_OFF_RESET,
+          conv_off: conv_off_reset(DATA_W),
           conv_gain: CONV_GAIN_RESET,
           conv_skew: CONV_SKEW_RESET,
           conv_windows: CONV_WINDOWS_RESET
