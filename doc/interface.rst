@@ -254,6 +254,43 @@ Loop results come from windows of live statistics, one window behind: the
 statistics of window ``W`` are judged early in window ``W+1`` and the result
 is swapped in at the start of window ``W+2``.
 
+Loop engine start
+-----------------
+
+Let ``t0`` be the cycle in which the first word of window ``W+1`` is
+presented at ``i_data``. The verdict on window ``W`` is made in cycle
+``t0 + V``, and if the window is eligible the loop engine starts in cycle
+``t0 + V + 1``. Both are fixed for a build, whatever the traffic, mode or
+window length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NUM_CH``
+     - ``V``
+   * - 4
+     - 120
+   * - 8
+     - 188
+   * - 16
+     - 324
+
+``V`` is ``2^(4 + log2(NUM_CH)) + NUM_CH + 52``, the length of one block in
+word slots plus the statistics delay, the block and window tests and the
+hand-over. The engine starts well inside window ``W+1`` because every window
+is at least 16 blocks long.
+
+The engine uses the loop enables, STEP and the CONV registers in force in its
+start cycle, and the mode must be tracking in that cycle. A CTRL write that
+completes in the verdict cycle is therefore seen by the engine, and one that
+completes in the start cycle is not. From the cycle after the start to the
+next window start, both included, a write that clears an enable the engine
+started with, or that leaves tracking, discards the result at that window
+start. Setting an enable after the start changes nothing in the run, and that
+parameter keeps its committed value until a later run. A write that completes
+in the window start cycle itself is not seen by that swap, as the next section
+states.
+
 Eligibility
 -----------
 
@@ -266,22 +303,30 @@ judged blind by one of the tests of
 :doc:`microarchitecture`: silence, a tone on its own images, or energy near DC
 or fs/2.
 
-A word is accepted only if it and both neighbours are valid. An isolated
-overranged word is kept, because removing it would remove one channel's peaks
-and bias that channel's offset estimate. The snapshot of a window is taken once the first
-block of the next window has been judged. The window is eligible for a loop
+A word is accepted only if it and both neighbours are valid and no tone was
+found in its sub-block of 8 word slots or in the sub-block before or after it.
+An isolated overranged word is kept, because removing it would remove one
+channel's peaks and bias that channel's offset estimate. The snapshot of a
+window is taken once the first block of the next window has been judged. The window is eligible for a loop
 update only if all of these hold:
 
 * the accepted words reach ``MIN_FILL/256`` of the window's words;
 * the words gated for an invalid word (the word itself or a neighbour) do not
-  exceed ``GATE_MAX/256`` of the window's words;
+  exceed ``GATE_MAX/256`` of the window's words, while words gated for a tone
+  count only against MIN_FILL;
 * no power or correlation sum of the window saturated;
 * no word of the window was in bypass;
 * the mode was tracking when the window ended;
 * no apply took effect at the window's end.
 
 A window that fails only the last three is not a freeze event. Any other
-failure while the mode is tracking is a freeze event.
+failure while the mode is tracking is a freeze event. Gating for a tone is not
+a freeze event in itself.
+
+The qualifier samples its thresholds once per block, in the cycle the block's
+first word leaves on ``o_data``. A threshold write therefore takes effect from
+the next block, and the window test of a window uses the values of the first
+block of the window after it.
 
 Registers
 ---------
@@ -521,7 +566,8 @@ W1S write one to set.
      - interrupt status, set by events whether enabled or not
 
 The block reasons in STATUS are the OR, over the blocks of the last judged
-window, of the reasons each block failed, in the bit order empty, overrange,
+window, of the reasons each block failed and of the tone reasons of its
+tripped sub-blocks, in the bit order empty, overrange,
 silence, DC-class tone, alternating tone, near DC, near fs/2. The window reasons
 are, in bit order, too few accepted words, too many gated words, saturation,
 bypass word, not tracking at the end, and apply at the end. ELIGIBLE is set when
@@ -588,6 +634,9 @@ taken in that same cycle sees the value from before the write.
    * - CTRL write and a window start
      - the swap decision sees the old mode and enables; the word of that cycle
        is corrected in the old mode
+   * - CTRL write and the verdict on an eligible window
+     - the engine, which starts in the next cycle, takes the new mode and
+       enables
    * - CTRL write clearing an enable and the loop engine starting
      - the engine starts with the old enables, so its result is discarded at
        the swap

@@ -193,13 +193,86 @@ snapshot.
 Qualifier
 ---------
 
-``tic_qual`` gates words, judges blocks and judges windows.
+``tic_qual`` gates words and judges sub-blocks, blocks and windows. It takes
+the stream as it leaves on ``o_data`` and hands it, with its overrange flags
+and tags, to ``tic_stats`` through a delay line of ``QUAL_DELAY`` (21) word
+slots, so that every sub-block verdict that concerns a word is known before
+the word is summed. Only the statistics path is delayed. The output ports keep
+their latency of 12 cycles.
 
-A word slot is accepted if it and the slots before and after it are valid. It
-is invalid-gated if it is not accepted. Because whole words are gated, every
-channel keeps the same sample count. An overrange flag does not gate a word. A
-word carries an overrange flag when any of its 16 lanes does, and the block
-counts its valid word slots that do.
+A word slot is invalid-gated if it or the slot before or after it is not
+valid. It is tone-gated if its sub-block or the sub-block before or after it
+tripped the sub-block test below, and these neighbours can lie in the adjacent
+blocks and windows. A word slot is accepted if it is neither. Because whole
+words are gated, every channel keeps the same sample count. A tone-gated word
+is left out of every sum and of the accepted count that MIN_FILL checks, but
+only invalid-gated words count towards GATE_MAX. Tone gating is not a freeze
+event in itself, while a window that fails MIN_FILL because of it is one, like
+any other fill failure.
+
+An overrange flag does not gate a word. A word carries an overrange flag when
+any of its 16 lanes does, and the block counts its valid word slots that do.
+
+Sub-block test
+~~~~~~~~~~~~~~
+
+A sub-block is ``2^SUB_WORDS_LOG2`` (8) consecutive word slots aligned to the
+block, so it holds ``128 / NUM_CH`` samples per channel. The test runs on
+the undelayed stream. Over the valid word slots of the sub-block, for every
+lane ``l`` with channel ``c = l mod NUM_CH``:
+
+.. code-block:: text
+
+   S_c += s_l
+   A_c += s_l   if j is even, else  -s_l
+   L   += |s_l|
+
+   MS = sum_c S_c^2        AS = sum_c A_c^2
+
+``j`` is the sample's index within its channel, counted from the sub-block's
+first word slot, so it is even when ``floor(l / NUM_CH)`` is even at
+``NUM_CH`` 4 and 8, and when the word slot is an even one of the sub-block at
+``NUM_CH`` 16.
+
+An invalid word slot adds nothing, ``s`` is the 13-bit value used by the
+statistics and ``|s|`` of -4096 is 4096. ``S_c`` and ``A_c`` fit in 18 bits
+signed, ``L`` is at most 2^19, and every product and comparison is exact. The
+sub-block trips when
+
+.. code-block:: text
+
+   L^2 >= POW_MIN * 2^14                     and
+   NUM_CH * MS * 2^15 > TONE_TH * L^2        DC-class tone
+   NUM_CH * AS * 2^15 > TONE_TH * L^2        alternating tone
+
+with the TONE_TH and POW_MIN sampled for the block that holds the sub-block.
+The first condition keeps a quiet sub-block, whose few LSB of offset would
+otherwise read as a DC-class tone, out of the tone tests, so silence is still
+judged by the block's silence test. The alternating test runs at every
+``NUM_CH``, like the block test. The sum of
+magnitudes replaces the power because it needs no multiplier per lane, and
+``L^2 / NUM_CH`` never exceeds ``128 / NUM_CH`` times the sum of ``s^2``, so a
+sub-block that the block rule would judge a tone always trips. The threshold is
+twice TONE_TH because so short a sum gives noise alone a ratio near
+``pi NUM_CH / 256``,
+and at TONE_TH itself a cold start at ``DATA_W`` 10 with ±64 LSB offsets and
+noise at a quarter of full scale trips most of its sub-blocks. A tone at
+``k fs / NUM_CH`` gives about 1.2 in every sub-block it fills.
+
+A tripped sub-block does not fail its block, which is judged on the words
+left. Its reason (DC-class or alternating tone) is added to the block reasons
+that STATUS reports for the block's window. A steady tone at ``k fs / NUM_CH``
+gates every word, so its blocks also fail as empty. The sub-block before the first one
+after reset counts as not tripped.
+
+Let ``t`` be the cycle in which the last word slot of a sub-block leaves on
+``o_data``. Its verdict is used from cycle ``t + 7``. A word slot that leaves
+on ``o_data`` in cycle ``u`` reaches ``tic_stats`` in cycle ``u + 21`` and is
+gated in cycle ``u + 22``, so the verdict of the sub-block after a word's own
+arrives exactly in time for the sub-block's first word.
+
+Block test
+~~~~~~~~~~
 
 A block is judged from its sums, with ``nb = cnt * 16 / NUM_CH`` the accepted
 samples per channel, ``PB`` the sum of S2 over channels, ``M2`` the sum of
@@ -226,25 +299,41 @@ S1 squared, ``A2`` the sum of A squared and ``XB`` the sum of X:
    * - near fs/2
      - ``-XB * 2^16 > RHO_NYQ_TH * PB``
 
-POW_MIN, TONE_TH, RHO_DC_TH and RHO_NYQ_TH are read while a block is judged,
-and MIN_FILL and GATE_MAX when the snapshot is taken, so firmware changes them
-between blocks and windows, not in the middle of one. The gated-word and bypass
+Every qualifier threshold (POW_MIN, TONE_TH, RHO_DC_TH, RHO_NYQ_TH, GATE_MAX
+and MIN_FILL) is sampled once per block, in the cycle the block's first word
+slot leaves on ``o_data``, 12 cycles after it was presented at ``i_data``. A
+write that completes in that cycle or later takes effect from the next block.
+The sub-block and block tests of a block use the values sampled for it, and
+the window test of window ``W`` uses those sampled for the first block of
+window ``W + 1``, whose verdict completes the window. The gated-word and bypass
 records of a window count every word slot, valid or not, from the first window
 start after reset. The window verdict, its reasons and the block reasons hold
 their values until the next verdict.
 
 A tone at ``k fs / NUM_CH`` is constant within every sub-ADC and one at an odd
 multiple of ``fs / (2 NUM_CH)`` alternates, so each falls on its own images and
-must be masked before any estimate is made. Near DC or fs/2 the channel means
+must be masked before any estimate is made. Such a tone that is on for only
+part of a block keeps the block's ratio near its duty, below TONE_TH, while it
+still drags every channel's mean, which is why the test also runs on
+sub-blocks. Near DC or fs/2 the channel means
 rotate slowly, which drags the offset loop as well as hiding skew, so every
 blind block is excluded from every sum. A burst of overrange makes its block
 blind, because long clipping biases every estimate. Isolated clipped words are
 kept, because excluding either the words or their block removes exactly the
 clipped channel's largest samples and lowers its mean, while the error of a
-sample clipped near full scale is small. The two correlation thresholds differ because the
-differentiator is an odd-length antisymmetric FIR whose gain falls to zero at
-fs/2, so a tone above 0.40 fs would pull the skew loop, while a tone at 0.02 fs
-(correlation 0.992) must pass.
+sample clipped near full scale is small.
+
+The two correlation thresholds differ because the differentiator is an
+odd-length antisymmetric FIR whose gain falls to zero at fs/2, and its error is
+specified up to 0.40 fs only, while a tone at 0.02 fs (correlation 0.992) must
+pass. A tone from 0.40 fs to about 0.412 fs (correlation -0.809 to -0.85)
+passes every test and is calibrated like an in-band tone, because the loops
+are closed on the corrected output and absorb the differentiator's gain error
+at a single frequency. A cold start on such a tone meets the spur target. A
+tone above about 0.412 fs fails the near-fs/2 test in every block, so the
+coefficients hold. The loops are still specified for 0.02 to 0.40 fs only,
+because energy spread on both sides of 0.40 fs meets a differentiator error
+that no single skew value removes.
 
 Reset defaults and their reasons:
 
@@ -260,13 +349,14 @@ Reset defaults and their reasons:
    * - TONE_TH
      - 0.30
      - a cold start at ``DATA_W`` 10 with ±64 LSB offsets and noise at a quarter
-       of full scale reaches 0.20, a block that is 80% blind tone reaches 0.6
+       of full scale reaches 0.20, a block that is 80% blind tone reaches 0.6,
+       and the sub-block test trips above 0.60
    * - RHO_DC_TH
      - 0.995
      - passes 0.02 fs (0.992), stops below about 0.016 fs
    * - RHO_NYQ_TH
      - 0.85
-     - passes 0.40 fs (-0.809), stops above about 0.415 fs
+     - passes 0.40 fs (-0.809), stops above about 0.412 fs
    * - GATE_MAX
      - 128/256
      - one invalid word in ten gates three slots in ten
@@ -274,15 +364,18 @@ Reset defaults and their reasons:
      - 16/256
      - pulsed traffic with 20% duty keeps about half its blocks
 
-The blind bands follow from these tests at the default build. A tone within
-0.002 fs of ``k fs / 16`` can trip the tone tests or slow the skew estimate,
-so convergence tests draw their tone frequencies outside those bands.
+The blind bands follow from these tests at the default thresholds. A tone
+within 0.004 fs of a multiple of ``fs / (2 NUM_CH)`` trips the sub-block test
+in most sub-blocks, and one within 0.002 fs
+of ``k fs / 16`` can trip the block tone tests or slow the skew estimate, so
+convergence tests draw their tone frequencies outside those bands.
 
 Loops
 -----
 
-``tic_loop`` is described in :doc:`loop`. It starts when a window is judged
-eligible and writes its result into the shadow bank within 512 cycles.
+``tic_loop`` is described in :doc:`loop`. It starts in the cycle after a
+window is judged eligible and writes its result into the shadow bank within
+512 cycles. The start is timed from the window start in :doc:`interface`.
 
 Differentiator
 --------------

@@ -4,6 +4,7 @@ rtl/tic_coef.sv
 rtl/tic_ingest.sv
 rtl/tic_diff.sv
 rtl/tic_stats.sv
+rtl/tic_qual_sub.sv
 rtl/tic_qual.sv
 rtl/tic_loop_recip.sv
 rtl/tic_loop.sv

@@ -53,7 +53,7 @@ package tic_pkg;
 
   // sub-block tone test and the statistics delay that waits for its verdicts
   localparam int SUB_WORDS_LOG2 = 3;
-  localparam int QUAL_DELAY = 24;
+  localparam int QUAL_DELAY = 21;
 
   // loop engine
   localparam int LOOP_CYCLES_MAX = 512;

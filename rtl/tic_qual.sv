@@ -6,8 +6,12 @@ module tic_qual
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
     input  qual_cfg_t                                i_cfg,
+    input  logic      [     LANES-1:0][   OUT_W-1:0] i_data,
     input  word_tag_t                                i_tag,
     input  logic      [     LANES-1:0]               i_ovr,
+    output logic      [     LANES-1:0][   OUT_W-1:0] o_data,
+    output word_tag_t                                o_tag,
+    output logic      [     LANES-1:0]               o_ovr,
     output logic                                     o_accept,
     output logic                                     o_gate_invalid,
     input  logic                                     i_blk_done,
@@ -35,6 +39,16 @@ module tic_qual
 );
 
   localparam int CH_W = $clog2(NUM_CH);
+  localparam int BLK_WORDS_LOG2 = BLOCK_LOG2 + CH_W - LANE_W;
+
+  localparam qual_cfg_t CFG_RESET = '{
+      pow_min: POW_MIN_RESET,
+      tone_th: TONE_TH_RESET,
+      rho_dc_th: RHO_DC_TH_RESET,
+      rho_nyq_th: RHO_NYQ_TH_RESET,
+      gate_max: GATE_MAX_RESET,
+      min_fill: MIN_FILL_RESET
+  };
 
   // two shared multipliers, a x b
   localparam int MUL_A_W = 24;
@@ -76,26 +90,137 @@ module tic_qual
     OP_NYQ
   } op_e;
 
-  // word gate
+  // the verdict of the sub-block after a word's own must be known when the word is gated
+  localparam int SUB_VERDICT_CYCLES = 7;
+
+  if (QUAL_DELAY != (2 << SUB_WORDS_LOG2) - 2 + SUB_VERDICT_CYCLES) begin : g_bad_delay
+    $error("QUAL_DELAY must be 2 * 2^SUB_WORDS_LOG2 - 2 + SUB_VERDICT_CYCLES");
+  end
+
+  // block and sub-block position of the undelayed word, from the first window start
+  logic                      started_r;
+  logic                      started;
+  logic [BLK_WORDS_LOG2-1:0] slot_r;
+  logic [BLK_WORDS_LOG2-1:0] slot;
+  logic                      blk_first;
+  logic                      sub_first;
+  logic                      sub_last;
+  logic                      blk_last;
+
+  assign started   = started_r | i_tag.wstart;
+  assign slot      = i_tag.wstart ? '0 : slot_r + 1'b1;
+  assign blk_first = started & (slot == '0);
+  assign blk_last  = started & (slot == '1);
+  assign sub_first = started & (slot[SUB_WORDS_LOG2-1:0] == '0);
+  assign sub_last  = started & (slot[SUB_WORDS_LOG2-1:0] == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+      slot_r    <= '0;
+    end else begin
+      started_r <= started;
+      slot_r    <= slot;
+    end
+  end
+
+  // thresholds, sampled at the first word of every block
+  qual_cfg_t cfg_blk_r;
+  qual_cfg_t cfg_prev_r;
+  qual_cfg_t cfg_judge_r;
+  logic [$bits(TONE_TH_RESET)-1:0] tone_th_word;
+  logic [$bits(POW_MIN_RESET)-1:0] pow_min_word;
+
+  assign tone_th_word = blk_first ? i_cfg.tone_th : cfg_blk_r.tone_th;
+  assign pow_min_word = blk_first ? i_cfg.pow_min : cfg_blk_r.pow_min;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_blk_r   <= CFG_RESET;
+      cfg_prev_r  <= CFG_RESET;
+      cfg_judge_r <= CFG_RESET;
+    end else begin
+      if (blk_first) begin
+        cfg_blk_r  <= i_cfg;
+        cfg_prev_r <= cfg_blk_r;
+      end
+      if (i_blk_done) begin
+        cfg_judge_r <= cfg_prev_r;
+      end
+    end
+  end
+
+  // sub-block tone test
+  logic            tone_gate;
+  logic            sub_verdict_valid;
+  logic [BR_W-1:0] sub_blk_reasons;
+
+  tic_qual_sub #(
+      .NUM_CH(NUM_CH)
+  ) u_sub (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_data         (i_data),
+      .i_valid        (i_tag.valid),
+      .i_sub_first    (sub_first),
+      .i_sub_last     (sub_last),
+      .i_blk_last     (blk_last),
+      .i_tone_th      (tone_th_word),
+      .i_pow_min      (pow_min_word),
+      .o_gate         (tone_gate),
+      .o_verdict_valid(sub_verdict_valid),
+      .o_blk_reasons  (sub_blk_reasons)
+  );
+
+  // statistics delay, so that a word's sub-block verdicts are known before it is summed
+  typedef struct packed {
+    logic [LANES-1:0][OUT_W-1:0] data;
+    logic [LANES-1:0]            ovr;
+  } delay_word_t;
+
+  delay_word_t delay_r    [QUAL_DELAY];
+  word_tag_t   delay_tag_r[QUAL_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    delay_r[0] <= '{data: i_data, ovr: i_ovr};
+    for (int d = 1; d < QUAL_DELAY; d++) begin
+      delay_r[d] <= delay_r[d-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delay_tag_r <= '{default: '0};
+    end else begin
+      delay_tag_r[0] <= i_tag;
+      for (int d = 1; d < QUAL_DELAY; d++) begin
+        delay_tag_r[d] <= delay_tag_r[d-1];
+      end
+    end
+  end
+
+  assign o_data = delay_r[QUAL_DELAY-1].data;
+  assign o_ovr  = delay_r[QUAL_DELAY-1].ovr;
+  assign o_tag  = delay_tag_r[QUAL_DELAY-1];
+
+  // word gate on the delayed stream, the word before the one on o_tag
   logic valid_w_r;
   logic valid_prev_r;
-
-  // overrange is counted per block in tic_stats and never gates a word
-  logic unused_inputs;
-  assign unused_inputs = ^{i_ovr, i_tag.wstart, i_tag.bypass, i_tag.apply, i_tag.tracking};
+  logic valid_accept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_w_r    <= 1'b0;
       valid_prev_r <= 1'b0;
     end else begin
-      valid_w_r    <= i_tag.valid;
+      valid_w_r    <= o_tag.valid;
       valid_prev_r <= valid_w_r;
     end
   end
 
-  assign o_accept = valid_prev_r & valid_w_r & i_tag.valid;
-  assign o_gate_invalid = ~o_accept;
+  assign valid_accept   = valid_prev_r & valid_w_r & o_tag.valid;
+  assign o_accept       = valid_accept & ~tone_gate;
+  assign o_gate_invalid = ~valid_accept;
 
   // block step counter
   logic              busy_r;
@@ -164,9 +289,9 @@ module tic_qual
         case (step_r)
           STEP_W'(STEP_SCALE): begin
             op_sel       = OP_SCALE;
-            mul_a_sel[0] = i_cfg.pow_min;
+            mul_a_sel[0] = cfg_judge_r.pow_min;
             mul_b_sel[0] = MUL_B_W'(i_blk_cnt);
-            mul_a_sel[1] = MUL_A_W'(i_cfg.tone_th);
+            mul_a_sel[1] = MUL_A_W'(cfg_judge_r.tone_th);
             mul_b_sel[1] = MUL_B_W'(nb);
           end
           STEP_W'(STEP_TONE): begin
@@ -176,12 +301,12 @@ module tic_qual
           end
           STEP_W'(STEP_DC): begin
             op_sel    = OP_DC;
-            mul_a_sel = '{2{MUL_A_W'(i_cfg.rho_dc_th)}};
+            mul_a_sel = '{2{MUL_A_W'(cfg_judge_r.rho_dc_th)}};
             mul_b_sel = '{pb_low, pb_high};
           end
           STEP_W'(STEP_NYQ): begin
             op_sel    = OP_NYQ;
-            mul_a_sel = '{2{MUL_A_W'(i_cfg.rho_nyq_th)}};
+            mul_a_sel = '{2{MUL_A_W'(cfg_judge_r.rho_nyq_th)}};
             mul_b_sel = '{pb_low, pb_high};
           end
           default: ;
@@ -315,7 +440,7 @@ module tic_qual
   assign o_blk_verdict_valid = blk_verdict_r;
   assign o_blk_pass = ~|blk_reasons_r;
 
-  // block reasons of the window
+  // block reasons of the window, with the sub-block trips of each block
   // the latest verdict is the first block of the next window when the snapshot arrives,
   // so it joins the OR one verdict late
   logic [BR_W-1:0] blk_reasons_or_r;
@@ -327,7 +452,7 @@ module tic_qual
       blk_latest_r     <= '0;
     end else if (blk_verdict_r) begin
       blk_reasons_or_r <= blk_reasons_or_r | blk_latest_r;
-      blk_latest_r     <= blk_reasons_r;
+      blk_latest_r     <= blk_reasons_r | sub_blk_reasons;
     end else if (i_snap_valid) begin
       blk_reasons_or_r <= '0;
     end
@@ -356,8 +481,8 @@ module tic_qual
 
   always_ff @(posedge i_clk) begin
     if (i_snap_valid) begin
-      fill_bound_r      <= WIN_CMP_W'(i_cfg.min_fill) << words_log2;
-      gate_bound_r      <= WIN_CMP_W'(i_cfg.gate_max) << words_log2;
+      fill_bound_r      <= WIN_CMP_W'(cfg_judge_r.min_fill) << words_log2;
+      gate_bound_r      <= WIN_CMP_W'(cfg_judge_r.gate_max) << words_log2;
       cnt_scaled_r      <= WIN_CMP_W'(i_snap_cnt) << FRAC_W;
       gated_scaled_r    <= WIN_CMP_W'(i_snap_gated) << FRAC_W;
       sat_r             <= i_snap_sat;
@@ -414,7 +539,7 @@ module tic_qual
     if (!i_rst_n) begin
       valid_hist_r <= '0;
     end else begin
-      valid_hist_r <= {valid_hist_r[0], i_tag.valid};
+      valid_hist_r <= {valid_hist_r[0], o_tag.valid};
     end
   end
 
@@ -442,7 +567,20 @@ module tic_qual
 
   a_accept_three_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_accept == (&valid_hist_r && i_tag.valid));
+    o_gate_invalid == !(&valid_hist_r && o_tag.valid));
+
+  a_accept_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_accept == (!o_gate_invalid && !tone_gate));
+
+  // blocks are whole, so the thresholds of a block are one sample behind at its hand-over
+  a_blk_done_in_next_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_blk_done |-> int'(slot_r) >= QUAL_DELAY && int'(slot_r) < (1 << BLK_WORDS_LOG2) - 1);
+
+  a_sub_verdict_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sub_verdict_valid |-> slot_r[SUB_WORDS_LOG2-1:0] == SUB_WORDS_LOG2'(SUB_VERDICT_CYCLES - 2));
 
   a_blk_idle_at_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -75,6 +75,9 @@ module tic_top
   logic      [      NUM_CH-1:0]                   sat_ch;
 
   // statistics and qualifier
+  logic      [       LANES-1:0][       OUT_W-1:0] q_data;
+  logic      [       LANES-1:0]                   q_ovr;
+  word_tag_t                                      q_tag;
   logic                                           accept;
   logic                                           gate_invalid;
   logic                                           blk_done;
@@ -196,8 +199,12 @@ module tic_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_cfg              (qual_cfg),
+      .i_data             (y),
       .i_tag              (y_tag),
       .i_ovr              (y_ovr),
+      .o_data             (q_data),
+      .o_tag              (q_tag),
+      .o_ovr              (q_ovr),
       .o_accept           (accept),
       .o_gate_invalid     (gate_invalid),
       .i_blk_done         (blk_done),
@@ -229,8 +236,8 @@ module tic_top
   ) u_stats (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_data             (y),
-      .i_tag              (y_tag),
+      .i_data             (q_data),
+      .i_tag              (q_tag),
       .i_win_log2         (win_log2_cur),
       .i_accept           (accept),
       .i_gate_invalid     (gate_invalid),
@@ -241,7 +248,7 @@ module tic_top
       .o_blk_x            (blk_x),
       .o_blk_cnt          (blk_cnt),
       .o_blk_ovr          (blk_ovr),
-      .i_ovr              (y_ovr),
+      .i_ovr              (q_ovr),
       .i_blk_verdict_valid(blk_verdict_valid),
       .i_blk_pass         (blk_pass),
       .o_snap_valid       (snap_valid),
