@@ -84,7 +84,7 @@ builds a test is restricted to; the other tests run in all three.
        ``reset_ovr_zero``, ``reset_drops_events``, ``reset_discards_result``
      - all
    * - statistics and qualifier
-     - ``stats_snapshot``
+     - ``stats_snapshot``, ``qual_sub_block_gating``, ``qual_threshold_write``
      - all
    * - statistics and qualifier
      - ``stats_long_window``
@@ -94,7 +94,8 @@ builds a test is restricted to; the other tests run in all three.
      - all
    * - loop, end to end
      - ``track_exact``, ``review_pulsed_windows``,
-       ``review_enable_during_run``, ``review_override_mean_shift``
+       ``review_enable_during_run``, ``review_override_mean_shift``,
+       ``review_ctrl_after_verdict``
      - all
    * - random operations
      - ``soak_random_ops``
@@ -103,7 +104,7 @@ builds a test is restricted to; the other tests run in all three.
      - ``converge_tone``, ``adc_bandwidth_spur``, ``hold_short``
      - default
    * - convergence
-     - ``converge_extreme`` (perf)
+     - ``converge_extreme``, ``hold_pulsed_tone`` (perf)
      - default, largest
    * - convergence
      - ``review_nyquist_side``, ``review_clipping_channel`` (perf)
@@ -111,7 +112,8 @@ builds a test is restricted to; the other tests run in all three.
    * - convergence
      - ``converge_tone_sweep``, ``converge_drop``, ``converge_noise_cold``,
        ``converge_noise_cold_sched``, ``converge_noise_bands``,
-       ``converge_pulsed``, ``drift``, ``hold_all`` (perf)
+       ``converge_pulsed``, ``drift``, ``hold_all``, ``review_conv_off_scale``,
+       ``review_nyquist_edge`` (perf)
      - all
 
 ``make -C dv list`` prints the tests of a build.

@@ -102,6 +102,11 @@ double DpArith::y_double(double z, double d, int32_t skew) const {
   return (z * 65536.0 - double(skew) * d) / 262144.0;
 }
 
+uint32_t conv_off_reset(int data_w) {
+  const uint64_t scaled = (uint64_t{16384} << data_w) >> 12;
+  return scaled > 0xFFFFu ? 0xFFFFu : static_cast<uint32_t>(scaled);
+}
+
 DpModel::DpModel(int num_ch, int data_w, int diff_taps)
     : arith_(num_ch, data_w, diff_taps),
       num_ch_(num_ch),
@@ -122,7 +127,7 @@ void DpModel::reset_state() {
   ctrl_ = TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN;
   window_ = 12;
   step_ = TIC_STEP_KO(4) | TIC_STEP_KG(4) | TIC_STEP_KS(4) | TIC_STEP_KL(0);
-  conv_off_ = 16384;
+  conv_off_ = conv_off_reset(data_w_);
   conv_gain_ = 32768;
   conv_skew_ = 4096;
   conv_win_ = 48;
@@ -245,7 +250,7 @@ uint32_t DpModel::reset_value(uint32_t addr) const {
     case TIC_REG_STEP:
       return TIC_STEP_KO(4) | TIC_STEP_KG(4) | TIC_STEP_KS(4);
     case TIC_REG_CONV_OFF:
-      return 16384;
+      return conv_off_reset(data_w_);
     case TIC_REG_CONV_GAIN:
       return 32768;
     case TIC_REG_CONV_SKEW:

@@ -55,6 +55,9 @@ struct DpOut {
   bool apb_done = false;      // o_pready expected high this cycle
 };
 
+// CONV_OFF reset value, which follows the input lsb
+uint32_t conv_off_reset(int data_w);
+
 // register access classes
 enum class RegKind { kUnmapped, kRo, kRw, kW1c, kW1s };
 

@@ -76,7 +76,8 @@ int StatsModel::s_of(int16_t y) {
   return s > 4095 ? 4095 : s;
 }
 
-unsigned StatsModel::judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_words) const {
+unsigned StatsModel::judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_words,
+                                 const QualCfg& cfg) const {
   using i128 = __int128;
   unsigned reasons = 0;
   const i128 nb = static_cast<i128>(cnt) << (4 - ch_log2_);
@@ -92,19 +93,39 @@ unsigned StatsModel::judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_wo
   }
   if (cnt == 0) reasons |= est::kBrEmpty;
   if (ovr_words > ovr_limit()) reasons |= est::kBrOvr;
-  if (pb < static_cast<i128>(qual.pow_min) * nb * num_ch_) reasons |= est::kBrSilence;
-  if (m2 * 65536 > static_cast<i128>(qual.tone_th) * nb * pb) reasons |= est::kBrToneDc;
-  if (a2 * 65536 > static_cast<i128>(qual.tone_th) * nb * pb) reasons |= est::kBrToneAlt;
-  if (xb * 65536 > static_cast<i128>(qual.rho_dc_th) * pb) reasons |= est::kBrRhoDc;
-  if (-xb * 65536 > static_cast<i128>(qual.rho_nyq_th) * pb) reasons |= est::kBrRhoNyq;
+  if (pb < static_cast<i128>(cfg.pow_min) * nb * num_ch_) reasons |= est::kBrSilence;
+  if (m2 * 65536 > static_cast<i128>(cfg.tone_th) * nb * pb) reasons |= est::kBrToneDc;
+  if (a2 * 65536 > static_cast<i128>(cfg.tone_th) * nb * pb) reasons |= est::kBrToneAlt;
+  if (xb * 65536 > static_cast<i128>(cfg.rho_dc_th) * pb) reasons |= est::kBrRhoDc;
+  if (-xb * 65536 > static_cast<i128>(cfg.rho_nyq_th) * pb) reasons |= est::kBrRhoNyq;
   return reasons;
 }
 
-unsigned StatsModel::judge_window(const Snapshot& snap) const {
+unsigned StatsModel::sub_block_tones(const int64_t* s, const int64_t* alt, int64_t mag,
+                                     uint32_t tone_th) const {
+  using i128 = __int128;
+  i128 ms = 0;
+  i128 as = 0;
+  for (int c = 0; c < num_ch_; ++c) {
+    ms += static_cast<i128>(s[c]) * s[c];
+    as += static_cast<i128>(alt[c]) * alt[c];
+  }
+  const i128 limit = static_cast<i128>(tone_th) * mag * mag;
+  unsigned reasons = 0;
+  if (num_ch_ * ms * 32768 > limit) reasons |= est::kBrToneDc;
+  if (num_ch_ * as * 32768 > limit) reasons |= est::kBrToneAlt;
+  return reasons;
+}
+
+bool StatsModel::sub_block_quiet(int64_t mag, uint32_t pow_min) const {
+  return mag * mag < static_cast<int64_t>(pow_min) << 14;
+}
+
+unsigned StatsModel::judge_window(const Snapshot& snap, const QualCfg& cfg) const {
   const uint64_t words = uint64_t{1} << (snap.win_log2 + ch_log2_ - 4);
   unsigned reasons = 0;
-  if (uint64_t{snap.cnt} * 256 < uint64_t{qual.min_fill} * words) reasons |= est::kWrFill;
-  if (uint64_t{snap.gated} * 256 > uint64_t{qual.gate_max} * words) reasons |= est::kWrGate;
+  if (uint64_t{snap.cnt} * 256 < uint64_t{cfg.min_fill} * words) reasons |= est::kWrFill;
+  if (uint64_t{snap.gated} * 256 > uint64_t{cfg.gate_max} * words) reasons |= est::kWrGate;
   if (snap.sat) reasons |= est::kWrSat;
   if (snap.bypass) reasons |= est::kWrBypass;
   if (!snap.tracking) reasons |= est::kWrNotTracking;
@@ -113,21 +134,83 @@ unsigned StatsModel::judge_window(const Snapshot& snap) const {
 }
 
 void StatsModel::push(const EstWord& word, unsigned win_log2) {
-  if (word.wstart) pending_win_log2_ = win_log2;
-  if (have_cur_) process(prev_, cur_, word);
-  if (have_cur_) prev_ = cur_;
-  cur_ = word;
-  if (word.wstart) cur_win_log2_ = pending_win_log2_;
-  have_cur_ = true;
+  if (word.wstart) {
+    in_stream_ = true;
+    in_slot_ = 0;
+  }
+  if (!in_stream_) {
+    prev_.word = word;
+    return;
+  }
+
+  // thresholds at the block's first word, sub-block sums over valid slots
+  const uint64_t block_slots = uint64_t{16} << ch_log2_;
+  const uint64_t sub_slots = uint64_t{1} << est::kSubWordsLog2;
+  if (in_slot_ % block_slots == 0) block_cfgs_.push_back(qual);
+  if (word.valid) {
+    const uint64_t sub_slot = in_slot_ % sub_slots;
+    for (int lane = 0; lane < est::kLanes; ++lane) {
+      const int c = lane & (num_ch_ - 1);
+      const int64_t v = s_of(word.data[lane]);
+      const uint64_t j = (16 * sub_slot + lane) >> ch_log2_;
+      sub_s_[c] += v;
+      sub_alt_[c] += (j & 1) ? -v : v;
+      sub_mag_ += v < 0 ? -v : v;
+    }
+  }
+  Slot slot;
+  slot.word = word;
+  slot.win_log2 = win_log2;
+  slot.sub = sub_index_;
+  pending_.push_back(slot);
+  ++in_slot_;
+  if (in_slot_ % sub_slots == 0) close_sub_block();
+
+  // a word is summed once the word after it and the sub-block after its own are known
+  while (pending_.size() >= 2 && pending_.front().sub + 1 < sub_index_) {
+    const Slot cur = pending_.front();
+    pending_.pop_front();
+    process(prev_, cur, pending_.front());
+    prev_ = cur;
+  }
 }
 
-void StatsModel::process(const EstWord& prev, const EstWord& cur, const EstWord& next) {
-  if (cur.wstart) {
+void StatsModel::close_sub_block() {
+  SubBlockVerdict v;
+  v.index = sub_index_;
+  const QualCfg& cfg = block_cfgs_.back();
+  const unsigned tones = sub_block_tones(sub_s_, sub_alt_, sub_mag_, cfg.tone_th);
+  if (sub_block_quiet(sub_mag_, cfg.pow_min))
+    v.floored = tones;
+  else
+    v.reasons = tones;
+  sub_blocks.push_back(v);
+  sub_trips_.push_back(v.reasons);
+  while (sub_trips_.size() > 64) {
+    sub_trips_.pop_front();
+    ++sub_base_;
+  }
+  ++sub_index_;
+  for (int c = 0; c < est::kMaxCh; ++c) {
+    sub_s_[c] = 0;
+    sub_alt_[c] = 0;
+  }
+  sub_mag_ = 0;
+}
+
+unsigned StatsModel::sub_reasons(uint64_t sub) const {
+  if (sub < sub_base_ || sub >= sub_base_ + sub_trips_.size()) return 0;
+  return sub_trips_[sub - sub_base_];
+}
+
+void StatsModel::process(const Slot& prev, const Slot& cur, const Slot& next) {
+  const EstWord& word = cur.word;
+  if (word.wstart) {
     if (in_window_) {
       // the window just ended waits for the verdict on its last block
       closing_ = win_;
-      closing_.apply = cur.apply;
-      closing_.tracking = cur.tracking;
+      closing_.apply = word.apply;
+      closing_.tracking = word.tracking;
       closing_blk_reasons_ = win_blk_reasons_;
       closing_window_ = window_;
       closing_open_ = true;
@@ -136,22 +219,30 @@ void StatsModel::process(const EstWord& prev, const EstWord& cur, const EstWord&
     in_window_ = true;
     slot_ = 0;
     win_ = Snapshot();
-    win_.win_log2 = cur_win_log2_;
+    win_.win_log2 = cur.win_log2;
     win_blk_reasons_ = 0;
   }
   if (!in_window_) return;
 
-  const bool accept = prev.valid && cur.valid && next.valid;
-  if (!accept) ++win_.gated;
-  if (cur.bypass) win_.bypass = true;
-  if (cur.valid && cur.ovr != 0) ++blk_ovr_words_;
+  const uint64_t block_slots = uint64_t{16} << ch_log2_;
+  const uint64_t sub_slots = uint64_t{1} << est::kSubWordsLog2;
+  const bool all_valid = prev.word.valid && word.valid && next.word.valid;
+  const bool tone = sub_reasons(cur.sub) != 0 || sub_reasons(cur.sub + 1) != 0 ||
+                    (cur.sub > 0 && sub_reasons(cur.sub - 1) != 0);
+  const bool accept = all_valid && !tone;
+  if (!all_valid) ++win_.gated;
+  if (all_valid && tone) ++blk_tone_gated_;
+  if (word.bypass) win_.bypass = true;
+  if (word.valid && word.ovr != 0) ++blk_ovr_words_;
+  if (slot_ % sub_slots == 0) blk_sub_reasons_ |= sub_reasons(cur.sub);
 
   if (accept) {
     ++blk_cnt_;
     for (int lane = 0; lane < est::kLanes; ++lane) {
       const int c = lane & (num_ch_ - 1);
-      const int64_t s = s_of(cur.data[lane]);
-      const int64_t s_next = lane < est::kLanes - 1 ? s_of(cur.data[lane + 1]) : s_of(next.data[0]);
+      const int64_t s = s_of(word.data[lane]);
+      const int64_t s_next =
+          lane < est::kLanes - 1 ? s_of(word.data[lane + 1]) : s_of(next.word.data[0]);
       const uint64_t sample = 16 * slot_ + lane;
       blk_.s1[c] += s;
       blk_.alt[c] += ((sample >> ch_log2_) & 1) ? -s : s;
@@ -160,8 +251,7 @@ void StatsModel::process(const EstWord& prev, const EstWord& cur, const EstWord&
     }
   }
 
-  const uint64_t block_slots = uint64_t{16} << ch_log2_;
-  const bool block_end = next.wstart || (slot_ + 1) % block_slots == 0;
+  const bool block_end = next.word.wstart || (slot_ + 1) % block_slots == 0;
   ++slot_;
   if (block_end) close_block();
 }
@@ -173,13 +263,19 @@ void StatsModel::close_block() {
   b.sums = blk_;
   b.cnt = blk_cnt_;
   b.ovr_words = blk_ovr_words_;
-  b.reasons = judge_block(blk_, blk_cnt_, blk_ovr_words_);
-  b.pass = b.reasons == 0;
+  b.tone_gated = blk_tone_gated_;
+  b.cfg = block_cfgs_.front();
+  block_cfgs_.pop_front();
+  const unsigned own = judge_block(blk_, blk_cnt_, blk_ovr_words_, b.cfg);
+  b.pass = own == 0;
+  b.reasons = own | blk_sub_reasons_;
   blocks.push_back(b);
   win_blk_reasons_ |= b.reasons;
   blk_ = Sums();
   blk_cnt_ = 0;
   blk_ovr_words_ = 0;
+  blk_tone_gated_ = 0;
+  blk_sub_reasons_ = 0;
 
   if (have_held_) {
     if (have_before_ && before_pass_ && held_.pass && b.pass) add_block(held_);
@@ -191,9 +287,10 @@ void StatsModel::close_block() {
       v.snap.cnt = acc_.cnt;
       v.snap.sat = acc_.sat;
       v.blk_reasons = closing_blk_reasons_;
-      v.win_reasons = judge_window(v.snap);
+      v.win_reasons = judge_window(v.snap, b.cfg);
       v.eligible = v.win_reasons == 0;
-      v.freeze = v.snap.tracking && (v.win_reasons & (est::kWrFill | est::kWrGate | est::kWrSat)) != 0;
+      v.freeze =
+          v.snap.tracking && (v.win_reasons & (est::kWrFill | est::kWrGate | est::kWrSat)) != 0;
       windows.push_back(v);
       ++snapshots_;
       acc_ = Snapshot();

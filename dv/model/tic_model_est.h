@@ -13,6 +13,7 @@ constexpr int kLanes = 16;
 constexpr int kMaxCh = 16;
 constexpr int kBlockLog2 = 8;
 constexpr int kOvrBlockShift = 6;
+constexpr int kSubWordsLog2 = 3;
 constexpr int kOffState = 24;
 constexpr int kGainState = 26;
 constexpr int kSkewState = 23;
@@ -83,9 +84,17 @@ struct BlockVerdict {
   uint64_t window = 0;
   Sums sums;
   uint32_t cnt = 0;
-  uint32_t ovr_words = 0;  // valid word slots with an overrange flag
+  uint32_t ovr_words = 0;   // valid word slots with an overrange flag
+  uint32_t tone_gated = 0;  // word slots gated for a tone only
+  unsigned reasons = 0;     // block and sub-block reasons, as STATUS reports them
+  bool pass = false;        // block tests only
+  QualCfg cfg;              // thresholds sampled at the block's first word
+};
+
+struct SubBlockVerdict {
+  uint64_t index = 0;  // sub-blocks since reset
   unsigned reasons = 0;
-  bool pass = false;
+  unsigned floored = 0;  // tone reasons that the power floor kept out
 };
 
 struct Snapshot {
@@ -155,25 +164,53 @@ class StatsModel {
   uint64_t snapshots() const { return snapshots_; }
   bool acc_sat_event() const { return acc_sat_seen_; }
 
+  std::deque<SubBlockVerdict> sub_blocks;
+
   static int s_of(int16_t y);
-  unsigned judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_words) const;
+  unsigned judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_words,
+                       const QualCfg& cfg) const;
+  unsigned sub_block_tones(const int64_t* s, const int64_t* alt, int64_t mag,
+                           uint32_t tone_th) const;
+  bool sub_block_quiet(int64_t mag, uint32_t pow_min) const;
   uint32_t ovr_limit() const { return (uint32_t{16} << ch_log2_) >> est::kOvrBlockShift; }
-  unsigned judge_window(const Snapshot& snap) const;
+  unsigned judge_window(const Snapshot& snap, const QualCfg& cfg) const;
 
  private:
-  void process(const EstWord& prev, const EstWord& cur, const EstWord& next);
+  struct Slot {
+    EstWord word;
+    unsigned win_log2 = 0;  // of the window a wstart word opens
+    uint64_t sub = 0;       // sub-block index
+  };
+
+  void process(const Slot& prev, const Slot& cur, const Slot& next);
+  void close_sub_block();
   void close_block();
   void add_block(const BlockVerdict& b);
+  unsigned sub_reasons(uint64_t sub) const;
 
   int num_ch_;
   int ch_log2_;
-  bool have_cur_ = false;
+
+  // undelayed stream: position, thresholds and sub-block sums
+  bool in_stream_ = false;
+  uint64_t in_slot_ = 0;            // within the window
+  std::deque<QualCfg> block_cfgs_;  // sampled for the block being filled and later ones
+  uint64_t sub_index_ = 0;
+  int64_t sub_s_[est::kMaxCh] = {};
+  int64_t sub_alt_[est::kMaxCh] = {};
+  int64_t sub_mag_ = 0;
+  uint64_t sub_base_ = 0;           // index of sub_trips_[0]
+  std::deque<unsigned> sub_trips_;  // reasons of the closed sub-blocks
+
+  // words waiting for the verdict of the sub-block after their own
+  std::deque<Slot> pending_;
+  Slot prev_;
+
   bool in_window_ = false;
-  EstWord prev_;
-  EstWord cur_;
   unsigned cur_win_log2_ = 0;
-  unsigned pending_win_log2_ = 0;
   uint64_t slot_ = 0;  // within the window
+  unsigned blk_sub_reasons_ = 0;
+  uint32_t blk_tone_gated_ = 0;
 
   // block being filled
   Sums blk_;

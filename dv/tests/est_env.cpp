@@ -9,6 +9,7 @@
 #include <cstring>
 #include <string>
 
+#include "tic_model_dp.h"
 #include "tic_regs.h"
 
 namespace tic {
@@ -18,7 +19,7 @@ namespace {
 // reset values of the registers the models follow
 constexpr uint32_t kCtrlReset = 0x70;
 constexpr uint32_t kStepReset = 0x00040404;
-constexpr uint32_t kConvReset[4] = {16384, 32768, 4096, 48};
+constexpr uint32_t kConvRest[3] = {32768, 4096, 48};  // CONV_GAIN, CONV_SKEW, CONV_WIN
 constexpr uint32_t kQualReset[6] = {64, 19661, 65208, 55706, 128, 16};
 constexpr uint32_t kQualAddr[6] = {TIC_REG_POW_MIN,    TIC_REG_TONE_TH,  TIC_REG_RHO_DC_TH,
                                    TIC_REG_RHO_NYQ_TH, TIC_REG_GATE_MAX, TIC_REG_MIN_FILL};
@@ -67,11 +68,17 @@ void EstEnv::reset_shadow() {
   ctrl_ = kCtrlReset;
   window_ = 12;
   step_ = kStepReset;
-  for (int i = 0; i < 4; ++i) conv_[i] = kConvReset[i];
+  conv_[0] = conv_off_reset(tb_.data_w());
+  for (int i = 1; i < 4; ++i) conv_[i] = kConvRest[i - 1];
   for (int i = 0; i < 6; ++i) qual_[i] = kQualReset[i];
   for (auto& f : fg_) f.assign(tb_.num_ch(), 0);
   stats.qual = QualCfg();
   engine_watch_ = false;
+}
+
+uint64_t EstEnv::verdict_offset() const {
+  const int nc = tb_.num_ch();
+  return uint64_t{16} * static_cast<uint64_t>(nc) + static_cast<uint64_t>(nc) + 52;
 }
 
 LoopCfg EstEnv::loop_cfg() const {
@@ -107,7 +114,7 @@ void EstEnv::observe(const CycleIo& io) {
     runs.clear();
     swaps.clear();
     verdicts.clear();
-    starts_.clear();
+    judged_.clear();
     pipe_.assign(kLatency, HeadTag());
     synced_ = true;
     return;
@@ -119,7 +126,8 @@ void EstEnv::observe(const CycleIo& io) {
   if (engine_watch_ && coef.result_pending() && (engine_en_ & ~loop_en()) != 0) coef.cancel();
 
   // swap decision and tag at the head, with the registers from before this cycle's write
-  if (head.count() == 0) {
+  const uint64_t position = head.count();
+  if (position == 0) {
     const CoefModel::SwapKind kind =
         coef.window_start(head.apply_pending(), mode() == TIC_MODE_TRACKING, fg_bank());
     if (kind != CoefModel::kNone) {
@@ -152,23 +160,23 @@ void EstEnv::observe(const CycleIo& io) {
   w.tracking = out.tracking;
   for (int l = 0; l < est::kLanes; ++l) w.data[l] = static_cast<int16_t>(io.out.y[l]);
   w.ovr = io.out.ovr;
-  const size_t before = stats.windows.size();
   stats.push(w, out.win_log2);
-  for (size_t i = before; i < stats.windows.size(); ++i) {
-    const WindowVerdict& v = stats.windows[i];
-    verdicts.push_back(v);
-    if (v.eligible) {
-      if (engine_delay == 0)
-        start_engine(v, io.cycle);
-      else
-        starts_.emplace_back(io.cycle + engine_delay, v);
-    }
-  }
+  for (const WindowVerdict& v : stats.windows) judged_.push_back(v);
   stats.windows.clear();
   while (stats.blocks.size() > 4096) stats.blocks.pop_front();
-  while (!starts_.empty() && starts_.front().first <= io.cycle) {
-    start_engine(starts_.front().second, io.cycle - engine_delay);
-    starts_.pop_front();
+  while (stats.sub_blocks.size() > 65536) stats.sub_blocks.pop_front();
+
+  // the verdict on the window before this one at a fixed cycle, the engine start in the next
+  if (position == verdict_offset()) {
+    while (!judged_.empty() && judged_.front().window + 1 < tag.window) judged_.pop_front();
+    if (!judged_.empty() && judged_.front().window + 1 == tag.window) {
+      verdicts.push_back(judged_.front());
+      if (!judged_.front().eligible) judged_.pop_front();
+    }
+  }
+  if (position == start_offset() && !judged_.empty() && judged_.front().window + 1 == tag.window) {
+    start_engine(judged_.front(), io.cycle - 1);
+    judged_.pop_front();
   }
 
   // leaving tracking cancels from the start cycle itself

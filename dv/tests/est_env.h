@@ -5,7 +5,6 @@
 #include <deque>
 #include <functional>
 #include <string>
-#include <utility>
 #include <vector>
 
 #include "adc_model.h"
@@ -56,9 +55,10 @@ class EstEnv {
   // checks made in the observer that failed
   unsigned errors = 0;
 
-  // cycles from the model's verdict to the engine start, where the engine
-  // samples the enables; 0 samples them in the verdict cycle
-  uint64_t engine_delay = 0;
+  // cycle of a window in which the verdict on the window before it is made, and the engine
+  // start on an eligible one
+  uint64_t verdict_offset() const;
+  uint64_t start_offset() const { return verdict_offset() + 1; }
 
  private:
   void observe(const CycleIo& io);
@@ -79,7 +79,7 @@ class EstEnv {
   std::vector<uint32_t> fg_[3];
   unsigned engine_en_ = 0;
   bool engine_watch_ = false;
-  std::deque<std::pair<uint64_t, WindowVerdict>> starts_;
+  std::deque<WindowVerdict> judged_;  // model verdicts waiting for the verdict cycle
 };
 
 // one converter word per cycle into the stream

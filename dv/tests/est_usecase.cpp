@@ -3,17 +3,18 @@
 #include <cmath>
 #include <cstdlib>
 
+#include "tic_model_dp.h"
 #include "tic_regs.h"
 
 namespace tic {
 
-LoopCfg spec_loop_cfg() {
+LoopCfg spec_loop_cfg(int data_w) {
   LoopCfg c;
   c.ko = 4;
   c.kg = 4;
   c.ks = 4;
   c.kl = 0;
-  c.conv_off = 16384;
+  c.conv_off = conv_off_reset(data_w);
   c.conv_gain = 32768;
   c.conv_skew = 4096;
   c.conv_windows = 48;
@@ -21,10 +22,12 @@ LoopCfg spec_loop_cfg() {
 }
 
 bool in_blind_band(double f, int num_ch) {
-  // images of k fs / (2 NUM_CH), at least k fs / 16
+  // block tests near k fs / 16 and k fs / (2 NUM_CH)
   const double step = 1.0 / (2.0 * (num_ch < 8 ? 8 : num_ch));
-  const double k = std::round(f / step);
-  return std::fabs(f - k * step) < 0.002;
+  if (std::fabs(f - std::round(f / step) * step) < 0.002) return true;
+  // sub-block tests near k fs / (2 NUM_CH)
+  const double sub_step = 1.0 / (2.0 * num_ch);
+  return std::fabs(f - std::round(f / sub_step) * sub_step) < 0.004;
 }
 
 double random_tone(Tb& tb) {
@@ -43,7 +46,7 @@ double tone_amplitude(int data_w) {
 
 void cold_start(Tb& tb) {
   tb.reset(4);
-  write_loop_cfg(tb, spec_loop_cfg());
+  write_loop_cfg(tb, spec_loop_cfg(tb.data_w()));
   write_ctrl(tb, TIC_MODE_TRACKING, 7);
 }
 

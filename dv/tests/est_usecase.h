@@ -16,8 +16,8 @@ constexpr double kDriftTarget = -66.0;
 // aggregate samples allowed for convergence
 constexpr uint64_t kConvergeWords = (uint64_t{1} << 24) / kLanes;
 
-// steps and thresholds of the loop engine's default table
-LoopCfg spec_loop_cfg();
+// steps and thresholds of the loop engine's default table, CONV_OFF scaled to the input lsb
+LoopCfg spec_loop_cfg(int data_w = 12);
 
 // the requirement's mismatch ranges
 constexpr double kOffsetRange = 64.0;  // lsb

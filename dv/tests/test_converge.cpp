@@ -170,7 +170,7 @@ TIC_TEST(converge_noise_cold_sched, TIC_PERF) {
     uint64_t window;
     unsigned step;
   } schedule[] = {{96, 6}, {224, 8}};
-  LoopCfg cfg = spec_loop_cfg();
+  LoopCfg cfg = spec_loop_cfg(tb.data_w());
   for (const auto& s : schedule) {
     run_words(tb, s.window * window_words - (tb.cycle() - start));
     cfg.ko = s.step;

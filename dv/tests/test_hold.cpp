@@ -15,11 +15,14 @@ constexpr int64_t kHoldOff = 82;
 constexpr int64_t kHoldGain = 157;
 constexpr int64_t kHoldSkew = 13;
 constexpr int kBlindWindows = 6;
+// a tone on for 24 words in every 128, silence between
+constexpr uint64_t kPulsePeriod = 128;
+constexpr uint64_t kPulseOn = 24;
 
 struct Blind {
   const char* name;
   double freq;  // negative for the classes below
-  int kind;     // 0 tone, 1 silence, 2 overrange bursts, 3 overrange on one sub-ADC
+  int kind;     // 0 tone, 1 silence, 2 overrange bursts, 3 overrange on one sub-ADC, 4 pulsed tone
 };
 
 // steps until the head is at the given fraction of its window
@@ -42,6 +45,7 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
   const int nc = tb.num_ch();
   const CoefBank before = env.coef.active;
   const size_t from = env.swaps.size();
+  AdcModel burst(nc, tb.data_w(), tb.seed() + 2);
 
   to_fraction(tb, env, 0.95);
   adc.clear_signal();
@@ -58,6 +62,19 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
     adc.channel(nc - 1).force_ovr = true;
     adc.commit();
   }
+  if (b.kind == 4) {
+    for (int c = 0; c < nc; ++c) burst.channel(c) = adc.channel(c);
+    burst.add_tone(b.freq, tone_amplitude(tb.data_w()), 0.0);
+    src.override_word = [&burst](uint64_t cycle, Word& w) {
+      int32_t codes[AdcModel::kLanes];
+      uint16_t ovr = 0;
+      burst.next_word(codes, &ovr);
+      if (cycle % kPulsePeriod >= kPulseOn) return false;
+      for (int l = 0; l < kLanes; ++l) w.s[l] = codes[l];
+      w.ovr = ovr;
+      return true;
+    };
+  }
   // every window wholly under the blind input is judged blind, in STATUS and in the model
   env.verdicts.clear();
   int judged = 0;
@@ -70,7 +87,7 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
     if (env.verdicts.empty()) continue;
     const WindowVerdict v = env.verdicts.front();
     env.verdicts.pop_front();
-    tb.step(80);
+    tb.step(2);
     const uint32_t status = est_read(tb, TIC_REG_STATUS);
     TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons &&
                   ((status & TIC_STATUS_ELIGIBLE) != 0) == v.eligible,
@@ -97,9 +114,10 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
          "move_gain=%lld move_skew=%lld",
          b.name, nc, b.freq, judged - 1, ovr, eligible, static_cast<long long>(m.off),
          static_cast<long long>(m.gain), static_cast<long long>(m.skew));
-  TIC_CHECK(judged >= kBlindWindows - 1 && eligible == 0, "%s: %d of %d blind windows eligible",
-            b.name, eligible, judged - 1);
-  if (b.kind >= 2)
+  // the pulsed tone is gated out word by word, and the silence left may still be judged
+  TIC_CHECK(judged >= kBlindWindows - 1 && (eligible == 0 || b.kind == 4),
+            "%s: %d of %d blind windows eligible", b.name, eligible, judged - 1);
+  if (b.kind == 2 || b.kind == 3)
     TIC_CHECK(ovr == judged - 1, "%s: overrange in %d of %d blind windows", b.name, ovr,
               judged - 1);
   TIC_CHECK(m.off <= kHoldOff && m.gain <= kHoldGain && m.skew <= kHoldSkew,
@@ -156,6 +174,9 @@ const Blind kAllBlind[] = {
     {"silence", -1.0, 1},
     {"ovr_bursts", -1.0, 2},
     {"ovr_one_channel", -1.0, 3},
+    {"fs8_pulsed", 0.125, 4},
+    {"3fs8_pulsed", 0.375, 4},
+    {"fs16_pulsed", 0.0625, 4},
 };
 
 }  // namespace
@@ -164,6 +185,12 @@ const Blind kAllBlind[] = {
 TIC_TEST(hold_short, TIC_CFG_DEFAULT) {
   const Blind one[] = {{"3fs8", 0.375, 0}};
   hold(tb, one, 1, kConvergeWords / 4);
+}
+
+// use case 4, a tone at k fs / 8 that the block tests pass on its duty alone
+TIC_TEST(hold_pulsed_tone, TIC_PERF | TIC_CFG_DEFAULT | TIC_CFG_LARGE | TIC_CFG_CUSTOM) {
+  const Blind pulsed[] = {{"fs8_pulsed", 0.125, 4}, {"3fs8_pulsed", 0.375, 4}};
+  hold(tb, pulsed, 2, kConvergeWords);
 }
 
 // use case 4, every blind class

@@ -125,6 +125,14 @@ TIC_TEST(regs_reset_values, TIC_ALL) {
   TIC_CHECK(reg_read(tb, TIC_REG_ID) == TIC_BLOCK_ID, "ID");
   TIC_CHECK(reg_read(tb, TIC_REG_VERSION) == TIC_BLOCK_VERSION, "VERSION");
 
+  // CONV_OFF scales with the input lsb
+  const uint32_t conv_off_by_width[5] = {4096, 8192, 16384, 32768, 65535};
+  const uint32_t conv_off = conv_off_by_width[tb.data_w() - 10];
+  TIC_CHECK(m.reset_value(TIC_REG_CONV_OFF) == conv_off, "model CONV_OFF reset %u, expected %u",
+            m.reset_value(TIC_REG_CONV_OFF), conv_off);
+  TIC_CHECK(TIC_CONV_OFF_RESET(tb.data_w()) == conv_off, "header CONV_OFF reset %u, expected %u",
+            TIC_CONV_OFF_RESET(tb.data_w()), conv_off);
+
   // every register before the first window ends
   for (uint32_t a : mapped_addresses(tb)) {
     const uint32_t r = reg_read(tb, a);

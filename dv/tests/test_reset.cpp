@@ -19,7 +19,7 @@ void check_reset_state(Tb& tb, const DpModel& m, const char* when, bool with_ctr
     TIC_CHECK(r == m.reset_value(TIC_REG_CTRL), "%s: CTRL reads 0x%08x", when, r);
   }
   for (uint32_t a : {TIC_REG_APPLY, TIC_REG_WINDOW, TIC_REG_STEP, TIC_REG_EPOCH,
-                     TIC_REG_IRQ_EN, TIC_REG_CONV_WIN, TIC_REG_POW_MIN}) {
+                     TIC_REG_IRQ_EN, TIC_REG_CONV_OFF, TIC_REG_CONV_WIN, TIC_REG_POW_MIN}) {
     const uint32_t r = reg_read(tb, a);
     TIC_CHECK(r == m.reset_value(a), "%s: 0x%03x reads 0x%08x, reset value 0x%08x", when, a, r,
               m.reset_value(a));

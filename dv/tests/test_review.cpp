@@ -8,6 +8,7 @@
 #include "est_env.h"
 #include "est_usecase.h"
 #include "scoreboard.h"
+#include "tic_model_dp.h"
 #include "tic_regs.h"
 
 namespace tic {
@@ -43,6 +44,12 @@ void to_fraction(Tb& tb, EstEnv& env, double fraction) {
   const uint64_t at = static_cast<uint64_t>(fraction * static_cast<double>(env.head.length()));
   tb.step();
   while (env.head.count() != at) tb.step();
+}
+
+// steps to a window start unless the cycle about to be driven is one
+uint64_t to_window_start(Tb& tb, EstEnv& env) {
+  while (env.head.count() != 0) tb.step();
+  return tb.cycle();
 }
 
 // one CTRL write that completes in cycle t
@@ -119,9 +126,29 @@ void drifting_offsets(AdcModel& adc, double per_window_lsb, uint64_t window_samp
   adc.commit();
 }
 
+// level in dBFS of the largest offset image, from the channel means of the captured output
+double offset_spur_dbfs(const std::vector<int16_t>& samples, int nc) {
+  std::vector<double> mean(nc, 0.0);
+  for (size_t i = 0; i < samples.size(); ++i) mean[i % nc] += samples[i];
+  for (double& m : mean) m /= static_cast<double>(samples.size() / nc);
+  double worst = 0.0;
+  for (int k = 1; k <= nc / 2; ++k) {
+    double re = 0.0;
+    double im = 0.0;
+    for (int c = 0; c < nc; ++c) {
+      re += mean[c] * std::cos(2.0 * M_PI * k * c / nc);
+      im -= mean[c] * std::sin(2.0 * M_PI * k * c / nc);
+    }
+    const double amp = (k == nc / 2 ? 1.0 : 2.0) * std::hypot(re, im) / nc;
+    worst = std::max(worst, amp);
+  }
+  return 20.0 * std::log10(std::max(worst, 1e-9) / 32768.0);
+}
+
 }  // namespace
 
-// tones between 0.41 fs and 0.47 fs after convergence: judged near fs/2, the bank holds
+// tones between 0.41 fs and 0.47 fs after convergence: judged near fs/2 above about 0.412 fs,
+// the bank holds
 TIC_TEST(review_nyquist_side, TIC_PERF | TIC_CFG_DEFAULT) {
   const int nc = tb.num_ch();
   const int tone_windows = 6;
@@ -139,7 +166,7 @@ TIC_TEST(review_nyquist_side, TIC_PERF | TIC_CFG_DEFAULT) {
   TIC_REQUIRE(warm.ok && warm.worst_dbfs < kSpurTarget, "not converged: %.2f dBFS",
               warm.worst_dbfs);
 
-  const double tones[] = {0.47, 0.45, 0.41};
+  const double tones[] = {0.47, 0.45, 0.414, 0.41};
   for (const double f : tones) {
     const CoefBank before = env.coef.active;
     const size_t from = env.swaps.size();
@@ -160,7 +187,7 @@ TIC_TEST(review_nyquist_side, TIC_PERF | TIC_CFG_DEFAULT) {
         if (env.verdicts.empty()) continue;
         const WindowVerdict v = env.verdicts.front();
         env.verdicts.pop_front();
-        tb.step(80);
+        tb.step(2);
         const uint32_t status = est_read(tb, TIC_REG_STATUS);
         TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons &&
                       ((status & TIC_STATUS_ELIGIBLE) != 0) == v.eligible,
@@ -184,13 +211,13 @@ TIC_TEST(review_nyquist_side, TIC_PERF | TIC_CFG_DEFAULT) {
     for (size_t i = from; i < env.swaps.size(); ++i)
       widen(m, moves(env.swaps[i].active, before, nc));
     check_active(tb, env, "review_nyquist_side");
-    figure("review_nyquist_side num_ch=%d freq=%.2f judged=%d near_fs2=%d eligible=%d "
+    figure("review_nyquist_side num_ch=%d freq=%.3f judged=%d near_fs2=%d eligible=%d "
            "move_off=%lld move_gain=%lld move_skew=%lld",
            nc, f, judged - 1, nyq, eligible, static_cast<long long>(m.off),
            static_cast<long long>(m.gain), static_cast<long long>(m.skew));
     TIC_CHECK(judged >= tone_windows - 1, "%.2f fs: only %d windows judged", f, judged);
-    // RHO_NYQ_TH stops tones above about 0.415 fs, so 0.41 fs is judged as normal input
-    if (f > 0.415)
+    // RHO_NYQ_TH stops tones above about 0.412 fs, so 0.41 fs is judged as normal input
+    if (f > 0.412)
       TIC_CHECK(nyq == judged - 1 && eligible == 0,
                 "%.2f fs: near fs/2 in %d of %d windows, %d eligible", f, nyq, judged - 1,
                 eligible);
@@ -373,8 +400,7 @@ TIC_TEST(review_pulsed_windows, TIC_ALL) {
     if (v.eligible) ++eligible;
     if (v.eligible && (v.blk_reasons & est::kBrSilence) != 0) ++silent_eligible;
 
-    // the verdict reaches STATUS within the qualifier's 48 cycles
-    tb.step(64);
+    tb.step(2);
     const uint32_t status = est_read(tb, TIC_REG_STATUS);
     const bool st_eligible = (status & TIC_STATUS_ELIGIBLE) != 0;
     TIC_CHECK(st_eligible == v.eligible, "window %llu: STATUS ELIGIBLE %d, model %d",
@@ -423,54 +449,36 @@ TIC_TEST(review_enable_during_run, TIC_ALL) {
   adc.commit();
   AdcSource src(tb, adc);
 
-  // the engine's start cycle, found from when it samples the enables: OFF_EN low for two
-  // cycles around the start leaves the offsets alone and cancels nothing
+  // OFF_EN low for two cycles around the engine start: recorded low when the start falls in
+  // them, cancelling when they follow it
+  const uint64_t verdict = env.verdict_offset();
+  const uint64_t start = env.start_offset();
   cold_start(tb);
   for (int w = 0; w < 4; ++w) next_window(tb, env);
   uint64_t s = next_window(tb, env);
   tb.step(len / 2);
-  TIC_REQUIRE(!env.runs.empty() && env.runs.back().cycle > s, "no loop run in a warm-up window");
-  const uint64_t verdict = env.runs.back().cycle - s;
+  TIC_REQUIRE(!env.runs.empty() && env.runs.back().cycle == s + verdict,
+              "no loop run on the verdict of a warm-up window");
 
   // the ACT_* reads after every window start must end before the first placement
   s = next_window(tb, env);
   ActBank before = read_active_bank(tb);
   const uint64_t reads = tb.cycle() - s;
   TIC_REQUIRE(verdict > reads + 8 && verdict + 60 + run + 200 < len,
-              "model verdict at %llu of the window, ACT_* reads take %llu cycles",
+              "verdict at %llu of the window, ACT_* reads take %llu cycles",
               static_cast<unsigned long long>(verdict), static_cast<unsigned long long>(reads));
-  std::vector<Outcome> pulse;
-  const uint64_t first = verdict - 4;
-  const uint64_t last = verdict + 56;
-  for (uint64_t t = first; t <= last; ++t) {
+  for (uint64_t t = verdict - 4; t <= verdict + 4; ++t) {
     ctrl_at(tb, s + t, TIC_MODE_TRACKING, 6);
     ctrl_at(tb, s + t + 2, TIC_MODE_TRACKING, 7);
     s = next_window(tb, env);
     const ActBank after = read_active_bank(tb);
-    pulse.push_back(classify(before, after, nc));
+    const Outcome got = classify(before, after, nc);
     before = after;
-  }
-  int64_t low = -1;
-  int lows = 0;
-  for (size_t i = 0; i < pulse.size(); ++i) {
-    if (pulse[i] == kTakenNoOffset) {
-      if (low < 0) low = static_cast<int64_t>(i);
-      ++lows;
-    }
-  }
-  TIC_REQUIRE(low >= 0 && lows == 2,
-              "OFF_EN low for two cycles: %d placements left the offsets alone, expected 2", lows);
-  const uint64_t start = first + static_cast<uint64_t>(low) + 2;
-  for (size_t i = 0; i < pulse.size(); ++i) {
-    const uint64_t t = first + i;
     const Outcome want = t + 2 < start ? kTakenFull : (t < start ? kTakenNoOffset : kDiscarded);
-    TIC_CHECK(pulse[i] == want, "OFF_EN low in cycles %llu and %llu of the window: %s, expected %s",
+    TIC_CHECK(got == want, "OFF_EN low in cycles %llu and %llu of the window: %s, expected %s",
               static_cast<unsigned long long>(t + 1), static_cast<unsigned long long>(t + 2),
-              outcome_name(pulse[i]), outcome_name(want));
+              outcome_name(got), outcome_name(want));
   }
-  TIC_CHECK(start > verdict && start <= verdict + 52,
-            "engine starts %llu cycles after the model's verdict, beyond the qualifier's 48",
-            static_cast<unsigned long long>(start - verdict));
 
   // RESULT_PENDING rises with o_loop_done
   s = next_window(tb, env);
@@ -491,8 +499,7 @@ TIC_TEST(review_enable_during_run, TIC_ALL) {
             "RESULT_PENDING first read high in cycle %lld of the window, done expected in %llu",
             static_cast<long long>(seen), static_cast<unsigned long long>(done));
 
-  // again from reset, with the model's engine started in the measured cycle
-  env.engine_delay = start - verdict;
+  // again from reset
   cold_start(tb);
   for (int w = 0; w < 5; ++w) next_window(tb, env);
   struct Case {
@@ -561,7 +568,7 @@ void override_mean_shift(Tb& tb) {
   const int32_t skew_fg = static_cast<int32_t>(std::lround(1.4 * TIC_SKEW_CLAMP / shift));
   // small gain and skew steps keep the first result close to the mean-shifted foreground
   tb.reset(4);
-  LoopCfg cfg = spec_loop_cfg();
+  LoopCfg cfg = spec_loop_cfg(tb.data_w());
   cfg.kg = 8;
   cfg.ks = 8;
   write_loop_cfg(tb, cfg);
@@ -631,5 +638,197 @@ void override_mean_shift(Tb& tb) {
 }
 
 TIC_TEST(review_override_mean_shift, TIC_ALL) { override_mean_shift(tb); }
+
+// CONV_OFF at its reset value: CONVERGED rises with the offset image as far below the target as
+// at DATA_W 12
+TIC_TEST(review_conv_off_scale, TIC_PERF) {
+  const int nc = tb.num_ch();
+  const double offset_image_limit = -78.0;
+  tb.set_cycle_limit(kConvergeWords + 400000);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  const double f0 = random_tone(tb);
+  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  adc.commit();
+  AdcSource src(tb, adc);
+
+  // every loop register at its reset value
+  tb.reset(4);
+  const uint32_t conv_off = est_read(tb, TIC_REG_CONV_OFF);
+  TIC_CHECK(conv_off == conv_off_reset(tb.data_w()) && conv_off == env.loop_cfg().conv_off,
+            "CONV_OFF reads %u, reset value %u", conv_off, conv_off_reset(tb.data_w()));
+  write_ctrl(tb, TIC_MODE_TRACKING, 7);
+  const uint64_t start = tb.cycle();
+  while (!env.loop.converged() && tb.cycle() < start + kConvergeWords) tb.step();
+  TIC_REQUIRE(env.loop.converged(), "CONVERGED did not rise in the model within %llu words",
+              static_cast<unsigned long long>(kConvergeWords));
+  const uint64_t rise_window = env.runs.back().window;
+
+  // the result of the quiet run is swapped in at the next window start
+  next_window(tb, env);
+  tb.step(kLatency + 4);
+  TIC_CHECK((est_read(tb, TIC_REG_STATUS) & TIC_STATUS_CONVERGED) != 0,
+            "CONVERGED low after the model's run of window %llu",
+            static_cast<unsigned long long>(rise_window));
+  check_active(tb, env, "review_conv_off_scale");
+  const std::vector<int16_t> samples = capture_output(tb, kFftWords);
+  const SpurResult s = measure_spur(tb, samples, f0, "review_conv_off_scale");
+  const double off_dbfs = offset_spur_dbfs(samples, nc);
+  figure("review_conv_off_scale num_ch=%d data_w=%d conv_off=%u f0=%.6f rise_window=%llu "
+         "offset_image_dbfs=%.2f spur_dbfs=%.2f",
+         nc, tb.data_w(), conv_off, f0, static_cast<unsigned long long>(rise_window), off_dbfs,
+         s.worst_dbfs);
+  TIC_CHECK(off_dbfs < offset_image_limit, "offset image %.2f dBFS when CONVERGED rose, limit %.1f",
+            off_dbfs, offset_image_limit);
+  TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "spur %.2f dBFS when CONVERGED rose",
+            s.worst_dbfs);
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+
+
+// CTRL written every other cycle from the verdict to the next window start, with one write per
+// window that clears or sets an enable, freezes or bypasses, or a toggle of an enable the
+// engine did not record through the whole run; the model decides every outcome
+TIC_TEST(review_ctrl_after_verdict, TIC_ALL) {
+  const int nc = tb.num_ch();
+  const uint64_t len = tb.window_cycles(12);
+  EstEnv env(tb);
+  const uint64_t verdict = env.verdict_offset();
+  const uint64_t start = env.start_offset();
+  const uint64_t done = start + loop_run_cycles(nc);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  drifting_offsets(adc, 0.25, len * kLanes);
+  adc.add_tone(random_tone(tb), tone_amplitude(tb.data_w()), 0.4);
+  adc.commit();
+  AdcSource src(tb, adc);
+
+  enum Kind { kClear, kSet, kToggle, kFrozen, kBypass };
+  struct Case {
+    uint64_t at;
+    Kind kind;
+  };
+  std::vector<Case> cases;
+  for (uint64_t d = verdict - 2; d <= start + 3; ++d) {
+    cases.push_back({d, kClear});
+    cases.push_back({d, kSet});
+  }
+  cases.push_back({start, kToggle});
+  cases.push_back({start, kToggle});
+  const Kind later[] = {kClear, kFrozen, kBypass};
+  int n = 0;
+  for (uint64_t d = start + 4; d < len; d += (len - start) / 12)
+    cases.push_back({d, later[n++ % 3]});
+  for (uint64_t d : {done - 1, done, done + 1, len - 2, len - 1}) {
+    cases.push_back({d, kClear});
+    cases.push_back({d, kFrozen});
+  }
+  tb.set_cycle_limit((3 * cases.size() + 8) * len + 20000);
+
+  cold_start(tb);
+  for (int w = 0; w < 3; ++w) next_window(tb, env);
+  std::vector<bool> covered(len, false);
+  uint64_t writes = 0;
+  int phase = 0;
+  for (const Case& k : cases) {
+    const uint64_t s = to_window_start(tb, env);
+    tb.step(kLatency);
+    check_active(tb, env, "review_ctrl_after_verdict");
+
+    // the enables the engine will record: all, or all but a spare one
+    const unsigned spare = 1u << tb.rand_int(0, 2);
+    unsigned en = (k.kind == kSet || k.kind == kToggle) ? 7u & ~spare : 7u;
+    unsigned mode = TIC_MODE_TRACKING;
+    write_ctrl(tb, mode, en);
+    TIC_REQUIRE(tb.cycle() + 2 < s + verdict - 2, "set-up writes ran past the verdict");
+
+    std::vector<uint64_t> at;
+    for (uint64_t o = verdict - 2 + phase; o < len; o += 2)
+      if (k.kind == kToggle || o + 1 < k.at || o > k.at + 1) at.push_back(o);
+    if (k.kind != kToggle) at.push_back(k.at);
+    std::sort(at.begin(), at.end());
+    phase ^= 1;
+    for (uint64_t o : at) {
+      if (o == k.at && k.kind == kClear) en &= ~static_cast<unsigned>(tb.rand_int(1, 7));
+      if (o == k.at && k.kind == kSet) en |= spare;
+      if (o == k.at && k.kind == kFrozen) mode = TIC_MODE_FROZEN;
+      if (o == k.at && k.kind == kBypass) mode = TIC_MODE_BYPASS;
+      if (k.kind == kToggle && o >= start) en ^= spare;
+      ctrl_at(tb, s + o, mode, en);
+      covered[o] = true;
+      ++writes;
+    }
+
+    // after a freeze or bypass the next windows are not eligible
+    if (mode != TIC_MODE_TRACKING) {
+      to_window_start(tb, env);
+      tb.step(2);
+      write_ctrl(tb, TIC_MODE_TRACKING, 7);
+      next_window(tb, env);
+      next_window(tb, env);
+    }
+  }
+  to_window_start(tb, env);
+  tb.step(kLatency);
+  check_active(tb, env, "review_ctrl_after_verdict end");
+
+  int missed = 0;
+  for (uint64_t o = verdict - 2; o < len; ++o) missed += covered[o] ? 0 : 1;
+  int results = 0;
+  for (const auto& w : env.swaps) results += w.kind == CoefModel::kResult ? 1 : 0;
+  figure("review_ctrl_after_verdict num_ch=%d verdict=%llu start=%llu done=%llu cases=%zu "
+         "writes=%llu runs=%zu results_taken=%d offsets_missed=%d",
+         nc, static_cast<unsigned long long>(verdict), static_cast<unsigned long long>(start),
+         static_cast<unsigned long long>(done), cases.size(),
+         static_cast<unsigned long long>(writes), env.runs.size(), results, missed);
+  TIC_CHECK(missed == 0, "%d offsets from the verdict to the window end had no CTRL write", missed);
+  TIC_CHECK(results > 0 && static_cast<size_t>(results) < env.runs.size(),
+            "%d of %zu results taken, both outcomes expected", results, env.runs.size());
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+
+// cold start on a tone between 0.40 fs and 0.412 fs: no block is judged near fs/2 and the spur
+// target is met
+TIC_TEST(review_nyquist_edge, TIC_PERF) {
+  const double tones[] = {0.401, 0.4105};
+  tb.set_cycle_limit(2 * (kConvergeWords + 200000));
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  AdcSource src(tb, adc);
+  for (const double f : tones) {
+    const double f0 = coherent(f, kFftSamples);
+    adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+    adc.clear_signal();
+    adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.7);
+    cold_start(tb);
+    run_words(tb, kConvergeWords - kFftWords);
+    const SpurResult sp = spur_now(tb, f0, "review_nyquist_edge");
+    int judged = 0;
+    int near_fs2 = 0;
+    int eligible = 0;
+    for (const WindowVerdict& v : env.verdicts) {
+      ++judged;
+      if (v.blk_reasons & est::kBrRhoNyq) ++near_fs2;
+      if (v.eligible) ++eligible;
+    }
+    env.verdicts.clear();
+    const uint32_t status = est_read(tb, TIC_REG_STATUS);
+    check_active(tb, env, "review_nyquist_edge");
+    figure("review_nyquist_edge num_ch=%d data_w=%d f0=%.6f spur_dbfs=%.2f judged=%d "
+           "near_fs2=%d eligible=%d",
+           tb.num_ch(), tb.data_w(), f0, sp.worst_dbfs, judged, near_fs2, eligible);
+    TIC_CHECK(near_fs2 == 0 && (TIC_STATUS_BLK_REASONS(status) & TIC_BR_RHO_NYQ) == 0,
+              "%.4f fs: near fs/2 in %d of %d windows, STATUS 0x%08x", f0, near_fs2, judged,
+              status);
+    TIC_CHECK(eligible >= judged - 2, "%.4f fs: only %d of %d windows eligible", f0, eligible,
+              judged);
+    TIC_CHECK(sp.ok && sp.worst_dbfs < kSpurTarget, "%.4f fs: spur %.2f dBFS after a cold start",
+              f0, sp.worst_dbfs);
+  }
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
 
 }  // namespace tic

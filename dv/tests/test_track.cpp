@@ -35,15 +35,6 @@ TIC_TEST(track_exact, TIC_ALL) {
     ++checked;
 
     // enables, an apply and a frozen stretch between swaps
-    if (checked == 6 || checked == 9 || checked == 15 || checked == 18) {
-      // Write CTRL in the middle of the window, after the engine's run. Early in the window
-      // the write can land between the model's verdict and the engine start, which the
-      // qualifier's latency leaves open, and the outcome would then be undecided.
-      const uint64_t middle = env.swaps.back().cycle + len / 2;
-      TIC_REQUIRE(tb.cycle() < middle, "swap %d: ACT_* reads ran past the middle of the window",
-                  checked);
-      tb.run_until(middle);
-    }
     switch (checked) {
       case 6:
         write_ctrl(tb, TIC_MODE_TRACKING, 3);

@@ -1,0 +1,258 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <vector>
+
+#include "est_env.h"
+#include "est_usecase.h"
+#include "tic_regs.h"
+
+namespace tic {
+
+namespace {
+
+// the snapshot and the verdict of one window against the model
+bool check_verdict(Tb& tb, const WindowVerdict& v, const char* where) {
+  const int nc = tb.num_ch();
+  const unsigned long long w = v.window;
+  bool ok = true;
+  const uint32_t status = est_read(tb, TIC_REG_STATUS);
+  ok &= TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons,
+                  "%s, window %llu: block reasons 0x%02x, model 0x%02x", where, w,
+                  TIC_STATUS_BLK_REASONS(status), v.blk_reasons);
+  ok &= TIC_CHECK(TIC_STATUS_WIN_REASONS(status) == v.win_reasons,
+                  "%s, window %llu: window reasons 0x%02x, model 0x%02x", where, w,
+                  TIC_STATUS_WIN_REASONS(status), v.win_reasons);
+  ok &= TIC_CHECK(((status & TIC_STATUS_ELIGIBLE) != 0) == v.eligible,
+                  "%s, window %llu: ELIGIBLE %d, model %d", where, w,
+                  (status & TIC_STATUS_ELIGIBLE) != 0, v.eligible);
+  const uint32_t cnt = est_read(tb, TIC_REG_SNAP_CNT);
+  const uint32_t gated = est_read(tb, TIC_REG_SNAP_GATED);
+  ok &= TIC_CHECK(cnt == v.snap.cnt, "%s, window %llu: SNAP_CNT %u, model %u", where, w, cnt,
+                  v.snap.cnt);
+  ok &= TIC_CHECK(gated == v.snap.gated, "%s, window %llu: SNAP_GATED %u, model %u", where, w,
+                  gated, v.snap.gated);
+  for (int c = 0; c < nc; ++c) {
+    const uint32_t s1 = est_read(tb, TIC_REG_SNAP(c) + TIC_SNAP_S1_LO);
+    const uint32_t want = static_cast<uint32_t>(v.snap.sums.s1[c]);
+    if (s1 != want) {
+      ok = TIC_CHECK(false, "%s, window %llu: S1[%d] low word 0x%08x, model 0x%08x", where, w, c,
+                     s1, want);
+      break;
+    }
+  }
+  return ok;
+}
+
+// the next verdict once its cycle has passed; the environment releases it in that cycle
+bool settle_verdict(Tb& tb, EstEnv& env, uint64_t& seen_at, WindowVerdict& v) {
+  if (env.verdicts.empty()) return false;
+  if (seen_at == 0) seen_at = tb.cycle();
+  if (tb.cycle() < seen_at + 2) return false;
+  v = env.verdicts.front();
+  env.verdicts.pop_front();
+  seen_at = env.verdicts.empty() ? 0 : tb.cycle();
+  return true;
+}
+
+enum BurstKind { kNoise, kToneDc, kToneAlt, kQuiet };
+
+struct ToneBursts {
+  uint64_t left = 0;
+  BurstKind kind = kNoise;
+};
+
+}  // namespace
+
+// bursts of a tone at fs / NUM_CH or fs / (2 NUM_CH) and of near silence over noise, with
+// invalid words: sub-block verdicts, gated words and window sums follow the model window by
+// window
+TIC_TEST(qual_sub_block_gating, TIC_ALL) {
+  const int nc = tb.num_ch();
+  const int windows = 12;
+  tb.set_cycle_limit((windows + 4) * tb.window_cycles(12) + 20000);
+  EstEnv env(tb);
+  AdcModel adc(nc, tb.data_w(), tb.seed());
+  // offsets of at most 16 s units keep the near-silent bursts under the power floor
+  adc.randomize(std::min(2.0, std::ldexp(0.5, tb.data_w() - 10)), 0.005, 0.001);
+  adc.add_noise_band(0.05, 0.35, 0.15, 64);
+  AdcModel dc = adc;
+  dc.add_tone(1.0 / nc, 0.6, 0.4);
+  AdcModel alt = adc;
+  alt.add_tone(0.5 / nc, 0.6, 0.4);
+  AdcSource src(tb, adc);
+  ToneBursts b;
+  uint64_t on_words = 0;
+  src.override_word = [&](uint64_t, Word& w) {
+    int32_t dc_codes[AdcModel::kLanes];
+    int32_t alt_codes[AdcModel::kLanes];
+    uint16_t dc_ovr = 0;
+    uint16_t alt_ovr = 0;
+    dc.next_word(dc_codes, &dc_ovr);
+    alt.next_word(alt_codes, &alt_ovr);
+    if (b.left == 0) {
+      b.kind = b.kind != kNoise ? kNoise : static_cast<BurstKind>(tb.rand_int(kToneDc, kQuiet));
+      b.left = b.kind != kNoise ? static_cast<uint64_t>(tb.rand_int(1, 40))
+                                : static_cast<uint64_t>(tb.rand_int(8, 400));
+    }
+    --b.left;
+    if (tb.rand_int(0, 63) == 0) w.valid = false;
+    if (b.kind == kNoise) return true;
+    ++on_words;
+    for (int l = 0; l < kLanes; ++l) {
+      if (b.kind == kToneDc) w.s[l] = dc_codes[l];
+      if (b.kind == kToneAlt) w.s[l] = alt_codes[l];
+      if (b.kind == kQuiet) w.s[l] = (l % nc) & 1;
+    }
+    w.ovr = b.kind == kToneDc ? dc_ovr : (b.kind == kToneAlt ? alt_ovr : 0);
+    return true;
+  };
+
+  cold_start(tb);
+  env.verdicts.clear();
+  int judged = 0;
+  int eligible = 0;
+  uint64_t seen_at = 0;
+  while (judged < windows) {
+    tb.step();
+    WindowVerdict v;
+    if (!settle_verdict(tb, env, seen_at, v)) continue;
+    check_verdict(tb, v, "qual_sub_block_gating");
+    ++judged;
+    if (v.eligible) ++eligible;
+  }
+  uint64_t tripped_dc = 0;
+  uint64_t tripped_alt = 0;
+  uint64_t floored = 0;
+  for (const SubBlockVerdict& s : env.stats.sub_blocks) {
+    if (s.reasons & est::kBrToneDc) ++tripped_dc;
+    if (s.reasons & est::kBrToneAlt) ++tripped_alt;
+    if (s.floored != 0) ++floored;
+  }
+  uint64_t tone_gated = 0;
+  uint64_t passed_with_gating = 0;
+  for (const BlockVerdict& k : env.stats.blocks) {
+    tone_gated += k.tone_gated;
+    if (k.pass && k.tone_gated != 0) ++passed_with_gating;
+  }
+  check_active(tb, env, "qual_sub_block_gating");
+  figure("qual_sub_block_gating num_ch=%d windows=%d eligible=%d sub_blocks=%zu tripped_dc=%llu "
+         "tripped_alt=%llu below_floor=%llu tone_gated_words=%llu burst_words=%llu "
+         "passed_blocks_with_gating=%llu",
+         nc, judged, eligible, env.stats.sub_blocks.size(),
+         static_cast<unsigned long long>(tripped_dc), static_cast<unsigned long long>(tripped_alt),
+         static_cast<unsigned long long>(floored), static_cast<unsigned long long>(tone_gated),
+         static_cast<unsigned long long>(on_words),
+         static_cast<unsigned long long>(passed_with_gating));
+  TIC_CHECK(tripped_dc > 0 && tripped_alt > 0 && floored > 0,
+            "stimulus: %llu sub-blocks tripped as DC-class, %llu as alternating, %llu tones "
+            "under the power floor",
+            static_cast<unsigned long long>(tripped_dc),
+            static_cast<unsigned long long>(tripped_alt), static_cast<unsigned long long>(floored));
+  TIC_CHECK(passed_with_gating > 0 && eligible > 0,
+            "stimulus: %llu passing blocks with gated words, %d eligible windows",
+            static_cast<unsigned long long>(passed_with_gating), eligible);
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+namespace {
+
+struct Threshold {
+  const char* name;
+  uint32_t addr;
+  uint32_t pass;
+  uint32_t fail;
+};
+
+// permissive values, so that only the threshold under test decides
+void open_thresholds(Tb& tb) {
+  est_write(tb, TIC_REG_POW_MIN, 0);
+  est_write(tb, TIC_REG_TONE_TH, 0xFFFF);
+  est_write(tb, TIC_REG_RHO_DC_TH, 0xFFFF);
+  est_write(tb, TIC_REG_RHO_NYQ_TH, 0xFFFF);
+  est_write(tb, TIC_REG_GATE_MAX, 255);
+  est_write(tb, TIC_REG_MIN_FILL, 0);
+}
+
+}  // namespace
+
+// every qualifier threshold rewritten at every cycle offset of a block, with a random pass or
+// fail value each time: each block is judged with the value of its first word
+TIC_TEST(qual_threshold_write, TIC_ALL) {
+  const int nc = tb.num_ch();
+  const uint64_t len = tb.window_cycles(12);
+  const uint64_t block = uint64_t{16} << (nc == 4 ? 2 : nc == 8 ? 3 : 4);
+  const int windows = 6;
+  tb.set_cycle_limit(6 * (windows + 4) * len + 40000);
+  EstEnv env(tb);
+  AdcModel adc(nc, tb.data_w(), tb.seed());
+  adc.randomize(2.0, 0.005, 0.001);
+  AdcSource src(tb, adc);
+  double invalid_rate = 0.0;
+  src.gate = [&](uint64_t) {
+    return invalid_rate == 0.0 || adc.uniform() >= invalid_rate;
+  };
+
+  // s units: 13 bits, so the noise power per sample is about (0.2 * 4096)^2
+  const Threshold cases[] = {
+      {"POW_MIN", TIC_REG_POW_MIN, 160000, 2700000},
+      {"TONE_TH", TIC_REG_TONE_TH, 62000, 16384},
+      {"RHO_DC_TH", TIC_REG_RHO_DC_TH, 58982, 13107},
+      {"RHO_NYQ_TH", TIC_REG_RHO_NYQ_TH, 58982, 13107},
+      {"GATE_MAX", TIC_REG_GATE_MAX, 200, 40},
+      {"MIN_FILL", TIC_REG_MIN_FILL, 100, 220},
+  };
+  tb.reset(4);
+  write_ctrl(tb, TIC_MODE_TRACKING, 0);
+  while (env.head.count() != 0) tb.step();
+  const uint64_t origin = tb.cycle();
+
+  for (const Threshold& k : cases) {
+    adc.clear_signal();
+    adc.add_noise_band(0.2, 0.3, 0.2, 64);
+    invalid_rate = 0.0;
+    if (k.addr == TIC_REG_TONE_TH) adc.add_tone(1.0 / nc, 0.28, 0.3);
+    if (k.addr == TIC_REG_RHO_DC_TH) adc.add_tone(0.03, 0.28, 0.0);
+    if (k.addr == TIC_REG_RHO_NYQ_TH) adc.add_tone(0.45, 0.28, 0.0);
+    if (k.addr == TIC_REG_GATE_MAX) invalid_rate = 0.125;
+    if (k.addr == TIC_REG_MIN_FILL) invalid_rate = 0.125;
+    open_thresholds(tb);
+
+    // one whole window on the new stimulus before the sweep
+    while (env.head.count() != 0) tb.step();
+    tb.step(len);
+    env.verdicts.clear();
+
+    std::vector<bool> covered(block, false);
+    int judged = 0;
+    int fails = 0;
+    int passes = 0;
+    uint64_t seen_at = 0;
+    while (judged < windows) {
+      WindowVerdict v;
+      if (settle_verdict(tb, env, seen_at, v)) {
+        // the first verdict may cover the window before the sweep
+        if (judged++ > 0) check_verdict(tb, v, k.name);
+        continue;
+      }
+      const bool fail = tb.rand_int(0, 3) == 0;
+      const int idle = tb.rand_int(0, 1);
+      const ApbResult r = tb.apb_write(k.addr, fail ? k.fail : k.pass, 0xF, idle);
+      TIC_CHECK(!r.slverr, "%s write refused", k.name);
+      // offset from the cycle the block's first word leaves on o_data
+      const uint64_t offset = (r.cycle - origin + len - kLatency) % len % block;
+      covered[offset] = true;
+      fail ? ++fails : ++passes;
+    }
+    int missing = 0;
+    for (bool c : covered) missing += c ? 0 : 1;
+    figure("qual_threshold_write num_ch=%d register=%s windows=%d writes=%d fail_values=%d "
+           "offsets_missed=%d",
+           nc, k.name, judged - 1, fails + passes, fails, missing);
+    TIC_CHECK(missing == 0, "%s: %d of %llu block offsets had no write", k.name, missing,
+              static_cast<unsigned long long>(block));
+  }
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+}  // namespace tic
