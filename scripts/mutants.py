@@ -217,6 +217,51 @@ def ready_units(header):
     return []
 
 
+def changed_lines(rev):
+    out = subprocess.run(
+        ["git", "diff", "-U0", rev, "--", "rtl"], cwd=ROOT, capture_output=True, text=True, check=True
+    ).stdout
+    changed, current = {}, None
+    for text in out.splitlines():
+        if text.startswith("+++ "):
+            current = text[6:] if text.startswith("+++ b/") else None
+            continue
+        match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if match and current:
+            first, count = int(match.group(1)), int(match.group(2) or "1")
+            changed.setdefault(current, set()).update(range(first, first + count))
+    for path in (ROOT / "rtl").glob("*.sv"):
+        rel = path.relative_to(ROOT).as_posix()
+        known = subprocess.run(["git", "cat-file", "-e", f"{rev}:{rel}"], cwd=ROOT, capture_output=True)
+        if known.returncode != 0:
+            changed[rel] = set(range(1, len(path.read_text().splitlines()) + 1))
+    return changed
+
+
+def relocate(args):
+    table = Path(args.table)
+    header, rows = read_table(table)
+    moved = 0
+    for row in rows:
+        path = ROOT / row["file"]
+        if not path.exists():
+            print(f"{row['id']}: {row['file']} no longer exists")
+            continue
+        codes = [code_part(text).strip() for text in path.read_text().splitlines()]
+        index = int(row["line"]) - 1
+        if index < len(codes) and codes[index] == row["old"]:
+            continue
+        hits = [number for number, code in enumerate(codes, start=1) if code == row["old"]]
+        if len(hits) == 1:
+            print(f"{row['id']}: line {row['line']} -> {hits[0]}")
+            row["line"] = str(hits[0])
+            moved += 1
+        else:
+            print(f"{row['id']}: {len(hits)} lines read {row['old']!r}, left as it is")
+    write_table(table, header, rows)
+    print(f"mutants: {moved} rows relocated")
+
+
 def draw(args):
     table = Path(args.table)
     header, rows = read_table(table)
@@ -224,6 +269,7 @@ def draw(args):
         header = HEADER.rstrip("\n").splitlines()
     taken = {(row["file"], row["line"]) for row in rows}
     seed = seed_file()
+    only = changed_lines(args.changed_since) if args.changed_since else None
 
     pools = {"control": [], "data": [], "reset": []}
     candidates = {}
@@ -233,6 +279,8 @@ def draw(args):
         for number, text, in_reset in logic_lines(path):
             ops = [op for op in OPERATORS if apply_operator(op, text, in_reset) is not None]
             if not ops or (rel, str(number)) in taken:
+                continue
+            if only is not None and number not in only.get(rel, set()):
                 continue
             key = f"{rel}:{number}"
             candidates[key] = (rel, number, text, in_reset, ops)
@@ -508,6 +556,8 @@ def main():
     sub = parser.add_subparsers(dest="mode", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--changed-since", help="draw only from rtl lines changed since this git revision")
+    sub.add_parser("relocate", help="follow rows whose line moved to the one line that still reads the old text")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", help="comma-separated units, default the ready ones")
     run_parser.add_argument("--ids", help="comma-separated row ids")
@@ -523,6 +573,9 @@ def main():
         return equiv(args)
     if args.mode == "draw":
         draw(args)
+        return 0
+    if args.mode == "relocate":
+        relocate(args)
         return 0
     return run(args)
 
