@@ -43,6 +43,18 @@ package tic_pkg;
   localparam int WIN_LOG2_RESET = 12;
   localparam int WORD_CNT_W = 26;
 
+  // statistics operand, s = min(floor((y + 4) / 8), 4095)
+  function automatic logic signed [S_W-1:0] round_to_s(input logic [OUT_W-1:0] y);
+    logic [OUT_W:0] biased;
+    logic [  S_W:0] shifted;
+    biased  = {y[OUT_W-1], y} + (OUT_W + 1)'(4);
+    shifted = (S_W + 1)'(biased >> (OUT_W - S_W));
+    if (shifted[S_W:S_W-1] == 2'b01) begin
+      return {1'b0, {(S_W - 1) {1'b1}}};
+    end
+    return shifted[S_W-1:0];
+  endfunction
+
   // block sums over 2^BLOCK_LOG2 samples of one channel
   localparam int BLK_S1_W = S_W + BLOCK_LOG2;
   localparam int BLK_S2_W = 2 * S_W + BLOCK_LOG2;

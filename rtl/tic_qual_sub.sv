@@ -40,17 +40,6 @@ module tic_qual_sub
 
   typedef logic signed [S_W-1:0] s_t;
 
-  // s = min(floor((y + 4) / 8), 4095), as in the statistics
-  function automatic s_t round_s(input logic [OUT_W-1:0] y);
-    logic [OUT_W:0] biased;
-    logic [  S_W:0] shifted;
-    biased  = {y[OUT_W-1], y} + (OUT_W + 1)'(4);
-    shifted = (S_W + 1)'(biased >> (OUT_W - S_W));
-    if (shifted[S_W:S_W-1] == 2'b01) begin
-      return {1'b0, {(S_W - 1) {1'b1}}};
-    end
-    return shifted[S_W-1:0];
-  endfunction
 
   // sign of a sample in the alternating sum, by its parity within its channel
   function automatic logic alt_positive(input int lane, input logic odd_word);
@@ -71,7 +60,7 @@ module tic_qual_sub
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
-      s_r[l] <= i_valid ? round_s(i_data[l]) : '0;
+      s_r[l] <= i_valid ? round_to_s(i_data[l]) : '0;
     end
     th_s_r  <= i_tone_th;
     pow_s_r <= i_pow_min;

@@ -90,17 +90,6 @@ module tic_stats
     logic signed [ACC_W-1:0] x;
   } win_sums_t;
 
-  // s = min(floor((y + 4) / 8), 4095)
-  function automatic s_t round_s(input logic [OUT_W-1:0] y);
-    logic [OUT_W:0] biased;
-    logic [  S_W:0] shifted;
-    biased  = {y[OUT_W-1], y} + (OUT_W + 1)'(4);
-    shifted = (S_W + 1)'(biased >> (OUT_W - S_W));
-    if (shifted[S_W:S_W-1] == 2'b01) begin
-      return {1'b0, {(S_W - 1) {1'b1}}};
-    end
-    return shifted[S_W-1:0];
-  endfunction
 
   function automatic word_sums_t add_sums(input word_sums_t a, input word_sums_t b);
     word_sums_t sum;
@@ -166,9 +155,9 @@ module tic_stats
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
-      s_r[l] <= round_s(data_r[l]);
+      s_r[l] <= round_to_s(data_r[l]);
     end
-    s_next_r <= round_s(i_data[0]);
+    s_next_r <= round_to_s(i_data[0]);
     parity_r <= slot[0];
   end
 
