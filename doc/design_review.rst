@@ -47,10 +47,11 @@ First review
        even after an ideal average of 2^24 samples.
      - serious, open
      - None in this design. The figures are measured and listed as known
-       issues, and an estimator driven by image energy in the empty bands is
-       the candidate redesign.
+       issues. The redesign driven by whitened image power was run in the
+       double-precision model in two forms and met the target in neither (see
+       the estimator redesign below).
      - ``converge_noise_bands``, ``converge_noise_cold``,
-       ``converge_noise_cold_sched`` (perf)
+       ``converge_noise_cold_sched`` (perf), ``make study``
    * - DR-5 near-DC offset drift
      - A tone at 10^-4 fs moved the offsets by 3.4 to 9.3 LSB because the
        near-DC test froze only skew.
@@ -112,7 +113,7 @@ Second review
        at 0.47 fs pulls the skew loop towards 1%.
      - serious
      - Separate thresholds, RHO_DC_TH 0.995 and RHO_NYQ_TH 0.85, so tones
-       above about 0.415 fs are blind.
+       above about 0.412 fs are blind.
      - ``review_nyquist_side`` (perf), ``hold_all`` (0.47 fs)
    * - R2-2 overrange gating biases one channel
      - A channel with +60 LSB offset clips on a few peaks per window, and
@@ -148,3 +149,161 @@ Second review
      - Gain field 16 bits and skew field 13 bits in the loop state, banks,
        stage copies and readback.
      - ``review_override_mean_shift`` (all three CI builds)
+
+Estimator redesign
+------------------
+
+The redesign estimates gain and skew from the gradient of whitened image
+power: probe samples filtered by a symmetric weighting filter fitted to the
+output spectrum by Levinson-Durbin, with a step schedule. Before its RTL was
+adopted it was run closed-loop in the double-precision model of
+``dv/study`` (``make study``), beside the release estimator, in two forms: a
+global normaliser, and a per-mode 2 x 2 Gauss-Newton step that removes the
+coupling of gain and skew within each spatial mode. The table gives the worst
+image of a -1 dBFS probe per group of the use case 2 grid at (8, 12, 15),
+seed 1, after 2^24 aggregate samples from a cold start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Release
+     - Global normaliser
+     - Per-mode step
+   * - noise over four wide bands
+     - -39.8
+     - -59.5
+     - -56.6
+   * - noise cold start, 0.02 to 0.40 fs
+     - -55.2
+     - -59.5
+     - -58.1
+   * - noise fs/16 wide, five centres
+     - -38.5
+     - -67.7
+     - -61.0
+   * - noise fs/64 wide, five centres
+     - -44.0
+     - -62.9
+     - -55.9
+   * - noise fs/256 wide, five centres
+     - -85.6
+     - -80.8
+     - -80.1
+   * - tones outside the blind bands
+     - -83.7
+     - -84.0
+     - -84.0
+   * - use case 3 drift
+     - -89.4
+     - -81.3
+     - -81.4
+
+Neither form meets -72 dBFS on band-limited noise. What limits both is the
+scatter that the signal itself leaves in the gradient over 2^24 samples, which
+a per-mode solve does not reduce. The global form lowers the worst case of most
+groups but is worse than the release estimator on some cases it now meets (a
+band fs/64 wide at 0.05 fs gives -62.9 against -87.3 dBFS, and drift -81.3
+against -89.4), so the release estimator stays in the block. The findings of
+the review of the redesign that concern only the redesign stay open with it.
+DR-13 concerns the qualifier and is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 9 27 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-11 loop noise against the estimator budget
+     - A fixed step that removes a -31 dBFS cold-start image in about 100
+       windows carries about 11 dB more noise than a one-shot estimate.
+     - serious
+     - A step schedule was modelled with the redesign, which is not adopted.
+     - ``make study``
+   * - DR-12 lag sums saturate at long windows
+     - R_0 over 2^24 samples per channel at NUM_CH 16 passes 2^47.
+     - serious
+     - None in the block, which has no lag sums.
+     - not applicable
+   * - DR-13 pulsed tone at k fs/NUM_CH
+     - A -1 dBFS tone at fs/8, on for 24 words in every 128, keeps the block
+       DC ratio at 0.19, below TONE_TH, and each channel's mean carries up to
+       342 LSB, which drove the offsets by 6218 units.
+     - serious
+     - Tone tests also on sub-blocks of 8 word slots, in front of a 21-slot
+       delay of the statistics stream, and a tripped sub-block is gated out of
+       every sum with both neighbours. The threshold is twice TONE_TH, and the
+       alternating test runs at every NUM_CH like the block test.
+     - ``hold_pulsed_tone`` (perf, fs/8 and 3 fs/8 at NUM_CH 8 and 16),
+       ``hold_all`` (perf, fs/8, 3 fs/8 and fs/16 pulsed),
+       ``qual_sub_block_gating``
+   * - DR-14 alternating tones frozen at NUM_CH 8 and 16
+     - A cold start on a tone at 3 fs/16 at NUM_CH 8 is frozen by the
+       alternating test.
+     - serious
+     - None. The release estimator cannot see every mode of such a tone, so
+       the tones stay blind at every NUM_CH (known issue).
+     - ``hold_all``
+   * - DR-15 normaliser from a different w
+     - An update normalised with a newer w than its sums were made with.
+     - moderate
+     - None in the block, which has no weighting filter.
+     - not applicable
+   * - DR-16 clipping cold start at DATA_W 10
+     - A -1 dBFS tone with +64 LSB offset and +3% gain clips about 10% of one
+       sub-ADC's samples.
+     - moderate
+     - None, because the input exceeds the converter's range. The cold-start
+       tests lower the tone where a draw would clip, so this corner is not run
+       (known issue).
+     - not run
+   * - DR-17 probe counts under gating
+     - Gating leaves probe counts unequal across channels.
+     - minor
+     - None in the block, which has no probe samples.
+     - not applicable
+
+Qualifier and loop corrections
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 9 27 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1 threshold written mid-block
+     - A qualifier threshold written while a block is judged mixes old and
+       new values in that block's tests.
+     - moderate
+     - Every threshold is sampled once per block, when the block's first word
+       leaves on ``o_data``.
+     - ``qual_threshold_write``
+   * - R3-2 loop engine start
+     - The model started the engine in its verdict cycle and the RTL 24 to 36
+       cycles later, and the tests kept CTRL writes out of that interval.
+     - moderate
+     - The verdict and the engine start are stated in cycles from the window
+       start, and the effect of a CTRL write in every cycle up to the swap.
+     - ``review_ctrl_after_verdict``, ``review_enable_during_run``,
+       ``track_exact``
+   * - R3-3 CONV_OFF at DATA_W 10
+     - A reset value set for DATA_W 12 leaves about 12 dB less spur margin at
+       DATA_W 10 when CONVERGED rises.
+     - minor
+     - The reset value is 16384 x 2^(DATA_W - 12), saturated to the field.
+     - ``review_conv_off_scale`` (perf, DATA_W 10, 12 and 14),
+       ``regs_reset_values``
+   * - R3-4 tones from 0.40 to 0.415 fs
+     - Such tones were neither judged blind nor inside the band the loops are
+       specified for.
+     - minor
+     - Stated: tones up to about 0.412 fs pass and are tracked, and tones
+       above it are judged near fs/2 at the default RHO_NYQ_TH.
+     - ``review_nyquist_edge`` (perf), ``review_nyquist_side`` (perf)
