@@ -173,35 +173,29 @@ module tic_qual
   );
 
   // statistics delay, so that a word's sub-block verdicts are known before it is summed
-  typedef struct packed {
-    logic [LANES-1:0][OUT_W-1:0] data;
-    logic [LANES-1:0]            ovr;
-  } delay_word_t;
+  // one shift register per lane keeps every array of flops below the flow's memory limit
+  for (genvar l = 0; l < LANES; l++) begin : g_delay
+    logic [QUAL_DELAY-1:0][OUT_W:0] lane_r;
 
-  delay_word_t delay_r    [QUAL_DELAY];
-  word_tag_t   delay_tag_r[QUAL_DELAY];
-
-  always_ff @(posedge i_clk) begin
-    delay_r[0] <= '{data: i_data, ovr: i_ovr};
-    for (int d = 1; d < QUAL_DELAY; d++) begin
-      delay_r[d] <= delay_r[d-1];
+    always_ff @(posedge i_clk) begin
+      lane_r <= {lane_r[QUAL_DELAY-2:0], {i_ovr[l], i_data[l]}};
     end
+
+    assign o_data[l] = lane_r[QUAL_DELAY-1][OUT_W-1:0];
+    assign o_ovr[l]  = lane_r[QUAL_DELAY-1][OUT_W];
   end
+
+  logic [QUAL_DELAY-1:0][$bits(word_tag_t)-1:0] delay_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      delay_tag_r <= '{default: '0};
+      delay_tag_r <= '0;
     end else begin
-      delay_tag_r[0] <= i_tag;
-      for (int d = 1; d < QUAL_DELAY; d++) begin
-        delay_tag_r[d] <= delay_tag_r[d-1];
-      end
+      delay_tag_r <= {delay_tag_r[QUAL_DELAY-2:0], i_tag};
     end
   end
 
-  assign o_data = delay_r[QUAL_DELAY-1].data;
-  assign o_ovr  = delay_r[QUAL_DELAY-1].ovr;
-  assign o_tag  = delay_tag_r[QUAL_DELAY-1];
+  assign o_tag = word_tag_t'(delay_tag_r[QUAL_DELAY-1]);
 
   // word gate on the delayed stream, the word before the one on o_tag
   logic valid_w_r;
