@@ -20,4 +20,9 @@ export VERILOG_TOP_PARAMS = $(TIC_PARAMS_$(SYN_UNIT))
 
 export SYNTH_HIERARCHICAL = 0
 export CORE_UTILIZATION = 45
+
+# the register file's snapshot and readback ports need a longer die edge than its cells
+ifeq ($(SYN_UNIT),tic_regs)
+  export CORE_UTILIZATION = 20
+endif
 export PLACE_DENSITY = 0.6
