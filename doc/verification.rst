@@ -196,6 +196,15 @@ changes. They are compiled only into the coverage builds.
        ``cp_blk_near_nyquist``
      - ``tic_qual``
      - a block is judged with that fail reason
+   * - ``cp_sub_tone_dc``, ``cp_sub_tone_alt``
+     - ``tic_qual_sub``
+     - a sub-block trips the DC-class or the alternating tone test
+   * - ``cp_sub_below_floor``
+     - ``tic_qual_sub``
+     - a sub-block is too quiet to be tone-tested
+   * - ``cp_sub_gate``
+     - ``tic_qual_sub``
+     - the sub-block gate is high
    * - ``cp_win_fill``, ``cp_win_gate``, ``cp_win_saturation``,
        ``cp_win_bypass``, ``cp_win_not_tracking``, ``cp_win_apply``
      - ``tic_qual``

@@ -75,6 +75,29 @@ module tic_cover_coef
 
 endmodule
 
+module tic_cover_qual_sub
+  import tic_pkg::*;
+(
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input logic            i_judged,
+    input logic            i_loud,
+    input logic [BR_W-1:0] i_reasons,
+    input logic            i_gate
+);
+
+  // sub-block tone test
+  cp_sub_tone_dc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_judged && i_reasons[BR_TONE_DC]);
+  cp_sub_tone_alt :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_judged && i_reasons[BR_TONE_ALT]);
+  cp_sub_below_floor :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_judged && !i_loud);
+  cp_sub_gate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_gate);
+
+endmodule
+
 module tic_cover_qual
   import tic_pkg::*;
 (
@@ -304,6 +327,15 @@ bind tic_qual tic_cover_qual u_cover (
     .i_blk_reasons  (blk_reasons),
     .i_verdict_valid(o_verdict_valid),
     .i_win_reasons  (o_win_reasons)
+);
+
+bind tic_qual_sub tic_cover_qual_sub u_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_judged (total_valid_r),
+    .i_loud   (loud_r),
+    .i_reasons(reasons),
+    .i_gate   (o_gate)
 );
 
 bind tic_stats tic_cover_stats u_cover (
