@@ -26,6 +26,9 @@ module tic_qual_sub
   // sums over one sub-block, 128 samples
   localparam int WORD_SUM_W = S_W + LANE_W - CH_W;
   localparam int SUM_W = WORD_SUM_W + SUB_WORDS_LOG2;
+
+  // one bit more, because -(-4096) does not fit the width of a single sample
+  localparam int WORD_ALT_W = WORD_SUM_W + 1;
   localparam int GROUP_W = S_W + 2;
   localparam int L_W = S_W + LANE_W + SUB_WORDS_LOG2;
   localparam int SQ_W = 2 * SUM_W;
@@ -77,7 +80,7 @@ module tic_qual_sub
 
   // word sums per channel and magnitude sums per group of four lanes
   logic signed [WORD_SUM_W-1:0] word_s_r     [NUM_CH];
-  logic signed [WORD_SUM_W-1:0] word_a_r     [NUM_CH];
+  logic signed [WORD_ALT_W-1:0] word_a_r     [NUM_CH];
   logic        [   GROUP_W-1:0] group_r      [GROUPS];
   logic                         first_w_r;
   logic                         last_w_r;
@@ -86,7 +89,7 @@ module tic_qual_sub
   logic        [     POW_W-1:0] pow_w_r;
 
   logic signed [WORD_SUM_W-1:0] word_s_nxt   [NUM_CH];
-  logic signed [WORD_SUM_W-1:0] word_a_nxt   [NUM_CH];
+  logic signed [WORD_ALT_W-1:0] word_a_nxt   [NUM_CH];
   logic        [   GROUP_W-1:0] group_nxt    [GROUPS];
 
   always_comb begin
@@ -96,9 +99,9 @@ module tic_qual_sub
       for (int i = 0; i < LANES_PER_CH; i++) begin
         word_s_nxt[c] = word_s_nxt[c] + WORD_SUM_W'(s_r[c+i*NUM_CH]);
         if (alt_positive(c + i * NUM_CH, odd_word_s_r)) begin
-          word_a_nxt[c] = word_a_nxt[c] + WORD_SUM_W'(s_r[c+i*NUM_CH]);
+          word_a_nxt[c] = word_a_nxt[c] + WORD_ALT_W'(s_r[c+i*NUM_CH]);
         end else begin
-          word_a_nxt[c] = word_a_nxt[c] - WORD_SUM_W'(s_r[c+i*NUM_CH]);
+          word_a_nxt[c] = word_a_nxt[c] - WORD_ALT_W'(s_r[c+i*NUM_CH]);
         end
       end
     end
