@@ -38,9 +38,11 @@ from the RTL:
      - ``dv/scripts/spur.py``
      - NumPy FFT of the captured output, worst interleaving spur in dBFS
 
-The loop engine, the differentiator and the pipeline head also have unit
-testbenches (``dv/unit/loop``, ``dv/unit/diff`` and ``dv/unit/coef``) that
-drive the unit's ports directly.
+The loop engine, the differentiator, the pipeline head and the sub-block tone
+test also have unit testbenches (``dv/unit/loop``, ``dv/unit/diff``,
+``dv/unit/coef`` and ``dv/unit/qual_sub``) that drive the unit's ports
+directly. The sub-block testbench also compares the unit's channel and
+alternating sums with the specification's, read from its accumulators.
 
 Tests
 -----
@@ -312,7 +314,7 @@ Make targets
    * - Target
      - Runs
    * - ``make test``
-     - the CI tests of the three builds, the three unit testbenches and the
+     - the CI tests of the three builds, the four unit testbenches and the
        coefficient check
    * - ``make perf``
      - the CI and perf tests of the three builds

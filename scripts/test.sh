@@ -12,6 +12,7 @@ suites=(
   "unit-diff|make -C dv/unit/diff test"
   "unit-loop|make -C dv/unit/loop test"
   "unit-coef|make -C dv/unit/coef test"
+  "unit-qual-sub|make -C dv/unit/qual_sub test"
   "coef-check|$python scripts/gen_diff_coef.py --check"
 )
 

@@ -1,0 +1,728 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtic_qual_sub.h"
+#include "Vtic_qual_sub___024root.h"
+#include "port_bits.h"
+#include "verilated.h"
+
+#ifndef NUM_CH
+#error "NUM_CH must be defined"
+#endif
+
+namespace {
+
+constexpr int kLanes = 16;
+constexpr int kLaneW = 4;
+constexpr int kOutW = 16;
+constexpr int kSW = 13;
+constexpr int kChW = NUM_CH == 4 ? 2 : NUM_CH == 8 ? 3 : 4;
+constexpr int kSubLog2 = 3;
+constexpr int kSubWords = 1 << kSubLog2;
+constexpr int kBlkWords = 1 << (8 + kChW - kLaneW);
+constexpr int kSumW = kSW + kLaneW - kChW + kSubLog2;
+constexpr int kLW = kSW + kLaneW + kSubLog2;
+constexpr int kBrToneDc = 3;
+constexpr int kBrToneAlt = 4;
+constexpr uint32_t kToneThReset = 19661;
+constexpr uint32_t kPowMinReset = 64;
+constexpr uint32_t kPowMinMax = (1u << 24) - 1;
+
+// verdict after the last word of a sub-block, gate after the word
+constexpr int kVerdictLag = 7;
+constexpr int kGateLag = 22;
+
+// the sums are whole three cycles after the last word, behind the operand and word stages
+constexpr int kAccLag = 3;
+
+int64_t round_to_s(int y) {
+  const int64_t biased = static_cast<int64_t>(y) + 4;
+  const int64_t s = biased >= 0 ? biased / 8 : -((-biased + 7) / 8);
+  return std::min<int64_t>(s, 4095);
+}
+
+struct Word {
+  int y[kLanes] = {};
+  bool valid = false;
+};
+
+struct SubResult {
+  int64_t s[NUM_CH] = {};
+  int64_t a[NUM_CH] = {};
+  int64_t l = 0;
+  bool trip = false;
+  int reasons = 0;
+};
+
+struct Coverage {
+  long dc = 0;
+  long alt = 0;
+  long both = 0;
+  long below_floor = 0;
+  long masked_tone = 0;
+  long tested_pass = 0;
+  long empty = 0;
+  long floor_equal = 0;
+  long dc_equal = 0;
+  long alt_equal = 0;
+  long threshold_matters = 0;
+  long gate_high = 0;
+  long gate_low = 0;
+  long invalid_words = 0;
+  long verdicts = 0;
+  long sum_checks = 0;
+  long alt_nonzero = 0;
+  long resets = 0;
+};
+
+// sub-block test in exact integers
+SubResult judge(const int64_t s[NUM_CH], const int64_t a[NUM_CH], int64_t l, uint64_t tone_th,
+                uint64_t pow_min, Coverage* cov) {
+  using u128 = unsigned __int128;
+  SubResult r;
+  u128 ms = 0;
+  u128 as = 0;
+  for (int c = 0; c < NUM_CH; ++c) {
+    r.s[c] = s[c];
+    r.a[c] = a[c];
+    ms += static_cast<u128>(s[c] * s[c]);
+    as += static_cast<u128>(a[c] * a[c]);
+  }
+  r.l = l;
+  const u128 lsq = static_cast<u128>(l) * static_cast<u128>(l);
+  const u128 floor = static_cast<u128>(pow_min) << 14;
+  const u128 bound = static_cast<u128>(tone_th) * lsq;
+  const u128 dc_lhs = (static_cast<u128>(NUM_CH) * ms) << 15;
+  const u128 alt_lhs = (static_cast<u128>(NUM_CH) * as) << 15;
+  const bool loud = lsq >= floor;
+  const bool dc = dc_lhs > bound;
+  const bool alt = alt_lhs > bound;
+  r.trip = loud && (dc || alt);
+  r.reasons = r.trip ? ((dc ? 1 << kBrToneDc : 0) | (alt ? 1 << kBrToneAlt : 0)) : 0;
+  if (cov) {
+    if (r.reasons & (1 << kBrToneDc)) ++cov->dc;
+    if (r.reasons & (1 << kBrToneAlt)) ++cov->alt;
+    if (dc && alt && loud) ++cov->both;
+    if (!loud) ++cov->below_floor;
+    if (!loud && (dc || alt)) ++cov->masked_tone;
+    if (loud && !r.trip) ++cov->tested_pass;
+    if (l == 0) ++cov->empty;
+    if (lsq == floor && l > 0) ++cov->floor_equal;
+    if (loud && dc_lhs == bound && l > 0) ++cov->dc_equal;
+    if (loud && alt_lhs == bound && l > 0) ++cov->alt_equal;
+  }
+  return r;
+}
+
+// traffic of one stretch
+struct Source {
+  double sigma = 0.0;
+  double amplitude = 0.0;
+  double freq = 0.0;
+  double phase = 0.0;
+  double offset[NUM_CH] = {};
+  double invalid = 0.0;
+  int pulse_on = 0;
+  int pulse_off = 0;
+  bool extreme = false;
+  bool square = false;
+  int constant = 0;
+  bool use_constant = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    dut_ = std::make_unique<Vtic_qual_sub>(context_.get());
+  }
+
+  ~Bench() { dut_->final(); }
+
+  static std::string config_name() { return "ch" + std::to_string(NUM_CH); }
+
+  void begin(const std::string& name) {
+    name_ = name;
+    errors_ = 0;
+    cycle_ = 0;
+    cov_ = Coverage();
+    src_ = Source();
+    tone_th_ = kToneThReset;
+    pow_min_ = kPowMinReset;
+    reset(3);
+  }
+
+  // reset under traffic, the model restarts with it
+  void reset(int cycles) {
+    dut_->i_rst_n = 0;
+    for (int i = 0; i < cycles; ++i) {
+      Word junk = random_word();
+      drive(junk, false);
+      clock();
+    }
+    dut_->i_rst_n = 1;
+    started_ = false;
+    start_pending_ = false;
+    slot_ = 0;
+    blk_tone_th_ = kToneThReset;
+    blk_pow_min_ = kPowMinReset;
+    local_ = 0;
+    subs_.clear();
+    word_sub_.clear();
+    sum_events_.clear();
+    verdict_events_.clear();
+    reasons_ = 0;
+    blk_or_ = 0;
+    ++cov_.resets;
+  }
+
+  // the first window start, the grid is aligned to it from then on
+  void start_grid() { start_pending_ = true; }
+
+  bool end(const std::vector<std::pair<const char*, bool>>& goals) {
+    for (int i = 0; i < kGateLag + kSubWords + 2; ++i) step();
+    for (const auto& goal : goals) {
+      if (!goal.second) error("coverage goal not met: %s", goal.first);
+    }
+    if (cov_.verdicts == 0 || cov_.sum_checks == 0) error("no sub-block was checked");
+    const bool ok = errors_ == 0;
+    std::printf("%s %s  subs %ld dc %ld alt %ld floor %ld pass %ld gate %ld/%ld\n",
+                ok ? "PASS" : "FAIL", (config_name() + "/" + name_).c_str(), cov_.verdicts,
+                cov_.dc, cov_.alt, cov_.below_floor, cov_.tested_pass, cov_.gate_high,
+                cov_.gate_low);
+    return ok;
+  }
+
+  Source& source() { return src_; }
+  Coverage& cov() { return cov_; }
+  std::mt19937& rng() { return rng_; }
+  int slot() const { return slot_; }
+
+  void set_tone_th(uint32_t value) { tone_th_ = value & 0xFFFF; }
+  void set_pow_min(uint32_t value) { pow_min_ = value & kPowMinMax; }
+
+  uint32_t random_tone_th() {
+    std::uniform_real_distribution<double> e(6.0, 16.0);
+    return static_cast<uint32_t>(std::min(65535.0, std::pow(2.0, e(rng_))));
+  }
+
+  uint32_t random_pow_min() {
+    std::uniform_real_distribution<double> e(0.0, 24.0);
+    if (rng_() % 16 == 0) return 0;
+    return static_cast<uint32_t>(std::min<double>(kPowMinMax, std::pow(2.0, e(rng_))));
+  }
+
+  // true when the next word slot is the first of a block
+  bool next_is_block_first() const {
+    return start_pending_ || (started_ && (slot_ + 1) % kBlkWords == 0);
+  }
+
+  void step() {
+    Word word = make_word();
+    drive(word, true);
+    check_outputs();
+    model(word);
+    clock();
+    ++local_;
+  }
+
+  void run(long words) {
+    for (long i = 0; i < words; ++i) step();
+  }
+
+  void error(const char* format, ...) __attribute__((format(printf, 2, 3))) {
+    if (++errors_ > 8) return;
+    char text[512];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    std::printf("  %s cycle %ld: %s\n", name_.c_str(), cycle_, text);
+  }
+
+ private:
+  struct SumEvent {
+    long when;
+    SubResult sums;
+  };
+
+  struct VerdictEvent {
+    long when;
+    bool blk_last;
+    int reasons;
+  };
+
+  Word random_word() {
+    Word w;
+    for (int l = 0; l < kLanes; ++l) w.y[l] = static_cast<int16_t>(rng_());
+    w.valid = rng_() & 1;
+    return w;
+  }
+
+  Word make_word() {
+    std::uniform_real_distribution<double> u(0.0, 1.0);
+    std::normal_distribution<double> n(0.0, 1.0);
+    Word w;
+    w.valid = u(rng_) >= src_.invalid;
+    if (!w.valid) {
+      // junk on invalid slots, which must add nothing
+      for (int l = 0; l < kLanes; ++l) w.y[l] = static_cast<int16_t>(rng_());
+      ++sample_word_;
+      return w;
+    }
+    bool tone_on = true;
+    if (src_.pulse_on > 0) {
+      tone_on = sample_word_ % (src_.pulse_on + src_.pulse_off) < src_.pulse_on;
+    }
+    for (int l = 0; l < kLanes; ++l) {
+      const long index = sample_word_ * kLanes + l;
+      double v = src_.offset[l % NUM_CH] + src_.sigma * n(rng_);
+      if (tone_on) {
+        double t = std::sin(2.0 * M_PI * src_.freq * static_cast<double>(index) + src_.phase);
+        if (src_.square) t = t >= 0.0 ? 1.0 : -1.0;
+        v += src_.amplitude * t;
+      }
+      long y = std::lround(v);
+      if (src_.use_constant) y = src_.constant;
+      if (src_.extreme) y = (rng_() & 1) ? -32768 : 32767;
+      w.y[l] = static_cast<int>(std::clamp<long>(y, -32768, 32767));
+    }
+    ++sample_word_;
+    return w;
+  }
+
+  void drive(const Word& word, bool run) {
+    bool sub_first = false;
+    bool sub_last = false;
+    bool blk_last = false;
+    uint32_t tone_th = blk_tone_th_;
+    uint32_t pow_min = blk_pow_min_;
+    if (run) {
+      const bool wstart = start_pending_;
+      const bool started = started_ || wstart;
+      const int slot = wstart ? 0 : (slot_ + 1) % kBlkWords;
+      const bool blk_first = started && slot == 0;
+      sub_first = started && slot % kSubWords == 0;
+      sub_last = started && slot % kSubWords == kSubWords - 1;
+      blk_last = started && slot == kBlkWords - 1;
+      if (blk_first) {
+        tone_th = tone_th_;
+        pow_min = pow_min_;
+      }
+    }
+    for (int l = 0; l < kLanes; ++l) {
+      put_bits(dut_->i_data, l * kOutW, kOutW, static_cast<uint64_t>(word.y[l]) & 0xFFFF);
+    }
+    dut_->i_valid = word.valid;
+    dut_->i_sub_first = sub_first;
+    dut_->i_sub_last = sub_last;
+    dut_->i_blk_last = blk_last;
+    dut_->i_tone_th = tone_th;
+    dut_->i_pow_min = pow_min;
+    dut_->i_clk = 0;
+    dut_->eval();
+  }
+
+  void clock() {
+    dut_->i_clk = 1;
+    dut_->eval();
+    ++cycle_;
+  }
+
+  bool trip_of(long index) const {
+    if (index < 0) return false;
+    return subs_.at(static_cast<size_t>(index)).trip;
+  }
+
+  void check_outputs() {
+    bool verdict = false;
+    while (!verdict_events_.empty() && verdict_events_.front().when == local_) {
+      const VerdictEvent& e = verdict_events_.front();
+      verdict = true;
+      if (e.blk_last) reasons_ = e.reasons;
+      verdict_events_.pop_front();
+    }
+    if (dut_->o_verdict_valid != verdict) {
+      error("o_verdict_valid %d, expected %d", dut_->o_verdict_valid, verdict);
+    }
+    if (dut_->o_blk_reasons != reasons_) {
+      error("o_blk_reasons 0x%02x, expected 0x%02x", dut_->o_blk_reasons, reasons_);
+    }
+
+    const long word = local_ - kGateLag;
+    if (word >= 0 && word_sub_.at(static_cast<size_t>(word)) >= 0) {
+      const long k = word_sub_[static_cast<size_t>(word)];
+      if (static_cast<size_t>(k + 1) >= subs_.size()) {
+        error("gate of sub-block %ld checked before its neighbour was judged", k);
+      } else {
+        const bool gate = trip_of(k - 1) || trip_of(k) || trip_of(k + 1);
+        if (dut_->o_gate != gate) {
+          error("o_gate %d, expected %d for sub-block %ld", dut_->o_gate, gate, k);
+        }
+        ++(gate ? cov_.gate_high : cov_.gate_low);
+      }
+    }
+
+    while (!sum_events_.empty() && sum_events_.front().when == local_) {
+      check_sums(sum_events_.front().sums);
+      sum_events_.pop_front();
+    }
+  }
+
+  void check_sums(const SubResult& expected) {
+    const auto* root = dut_->rootp;
+    ++cov_.sum_checks;
+    for (int c = 0; c < NUM_CH; ++c) {
+      const int64_t s =
+          sign_extend(static_cast<uint64_t>(root->tic_qual_sub__DOT__acc_s_r[c]), kSumW);
+      const int64_t a =
+          sign_extend(static_cast<uint64_t>(root->tic_qual_sub__DOT__acc_a_r[c]), kSumW);
+      if (s != expected.s[c]) {
+        error("S_%d %ld, model %ld", c, static_cast<long>(s), static_cast<long>(expected.s[c]));
+      }
+      if (a != expected.a[c]) {
+        error("A_%d %ld, model %ld", c, static_cast<long>(a), static_cast<long>(expected.a[c]));
+      }
+      if (expected.a[c] != 0) ++cov_.alt_nonzero;
+    }
+    const int64_t l =
+        static_cast<int64_t>(root->tic_qual_sub__DOT__acc_l_r) & ((int64_t{1} << kLW) - 1);
+    if (l != expected.l) {
+      error("L %ld, model %ld", static_cast<long>(l), static_cast<long>(expected.l));
+    }
+  }
+
+  void model(const Word& word) {
+    const bool wstart = start_pending_;
+    start_pending_ = false;
+    started_ = started_ || wstart;
+    slot_ = wstart ? 0 : (slot_ + 1) % kBlkWords;
+    if (!started_) {
+      word_sub_.push_back(-1);
+      return;
+    }
+
+    if (slot_ == 0) {
+      blk_tone_th_ = tone_th_;
+      blk_pow_min_ = pow_min_;
+      blk_or_ = 0;
+    }
+    const int pos = slot_ % kSubWords;
+    if (pos == 0) {
+      for (int c = 0; c < NUM_CH; ++c) acc_s_[c] = acc_a_[c] = 0;
+      acc_l_ = 0;
+    }
+    word_sub_.push_back(static_cast<long>(subs_.size()));
+
+    if (word.valid) {
+      for (int l = 0; l < kLanes; ++l) {
+        const int c = l % NUM_CH;
+        const int64_t s = round_to_s(word.y[l]);
+        const int j = pos * (kLanes / NUM_CH) + l / NUM_CH;
+        acc_s_[c] += s;
+        acc_a_[c] += (j % 2 == 0) ? s : -s;
+        acc_l_ += s < 0 ? -s : s;
+      }
+    } else {
+      ++cov_.invalid_words;
+    }
+
+    if (pos == kSubWords - 1) {
+      const SubResult r = judge(acc_s_, acc_a_, acc_l_, blk_tone_th_, blk_pow_min_, &cov_);
+      const SubResult other = judge(acc_s_, acc_a_, acc_l_, tone_th_, pow_min_, nullptr);
+      if (other.trip != r.trip) ++cov_.threshold_matters;
+      ++cov_.verdicts;
+      subs_.push_back(r);
+      blk_or_ |= r.reasons;
+      sum_events_.push_back({local_ + kAccLag, r});
+      verdict_events_.push_back({local_ + kVerdictLag, slot_ == kBlkWords - 1, blk_or_});
+    }
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtic_qual_sub> dut_;
+  std::mt19937 rng_;
+  Source src_;
+  Coverage cov_;
+  std::string name_;
+  int errors_ = 0;
+  long cycle_ = 0;
+  long local_ = 0;
+  long sample_word_ = 0;
+
+  // threshold registers as firmware writes them, and the values sampled for the block
+  uint32_t tone_th_ = kToneThReset;
+  uint32_t pow_min_ = kPowMinReset;
+  uint32_t blk_tone_th_ = kToneThReset;
+  uint32_t blk_pow_min_ = kPowMinReset;
+
+  bool started_ = false;
+  bool start_pending_ = false;
+  int slot_ = 0;
+  int64_t acc_s_[NUM_CH] = {};
+  int64_t acc_a_[NUM_CH] = {};
+  int64_t acc_l_ = 0;
+  int blk_or_ = 0;
+  int reasons_ = 0;
+  std::vector<SubResult> subs_;
+  std::vector<long> word_sub_;
+  std::deque<SumEvent> sum_events_;
+  std::deque<VerdictEvent> verdict_events_;
+};
+
+using Case = std::function<bool(Bench&)>;
+
+double tone_freq(Bench& tb, bool alternating) {
+  if (alternating) {
+    const int m = static_cast<int>(tb.rng()() % NUM_CH);
+    return (2.0 * m + 1.0) / (2.0 * NUM_CH);
+  }
+  return static_cast<double>(tb.rng()() % NUM_CH) / NUM_CH;
+}
+
+// a random delay before the first window start, so the grid falls anywhere
+void start_after_random_delay(Bench& tb) {
+  tb.run(static_cast<long>(tb.rng()() % (3 * kBlkWords)));
+  tb.start_grid();
+}
+
+// a new threshold pair now and then, mostly on the first slot of a block
+void maybe_new_thresholds(Bench& tb, int percent_per_block) {
+  const bool on_edge =
+      tb.next_is_block_first() && static_cast<int>(tb.rng()() % 100) < percent_per_block;
+  const bool inside = tb.rng()() % kBlkWords == 0;
+  if (!on_edge && !inside) return;
+  tb.set_tone_th(tb.random_tone_th());
+  tb.set_pow_min(tb.random_pow_min());
+}
+
+// gaussian noise of random level, random thresholds, a few invalid slots
+bool noise(Bench& tb) {
+  tb.begin("noise");
+  std::uniform_real_distribution<double> level(2.0, 12000.0);
+  tb.source().invalid = 0.05;
+  start_after_random_delay(tb);
+  for (int blk = 0; blk < 120; ++blk) {
+    tb.source().sigma = level(tb.rng());
+    for (int w = 0; w < kBlkWords; ++w) {
+      maybe_new_thresholds(tb, 60);
+      tb.step();
+    }
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"dc trip", c.dc > 0},
+                 {"alternating trip", c.alt > 0},
+                 {"below floor", c.below_floor > 0},
+                 {"tested and passed", c.tested_pass > 0},
+                 {"gate high", c.gate_high > 0},
+                 {"gate low", c.gate_low > 0},
+                 {"threshold of the block decides", c.threshold_matters > 0}});
+}
+
+// steady tones on the channel images, both classes, default thresholds
+bool tones(Bench& tb, bool alternating) {
+  tb.begin(alternating ? "tone_alternating" : "tone_dc");
+  std::uniform_real_distribution<double> amp(300.0, 30000.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  start_after_random_delay(tb);
+  for (int blk = 0; blk < 60; ++blk) {
+    Source& s = tb.source();
+    s.freq = tone_freq(tb, alternating);
+    s.amplitude = amp(tb.rng());
+    s.phase = phase(tb.rng());
+    s.sigma = s.amplitude * 0.05 * (tb.rng()() % 8);
+    s.square = tb.rng()() % 4 == 0;
+    tb.run(kBlkWords);
+  }
+  const Coverage& c = tb.cov();
+  if (alternating) {
+    return tb.end({{"alternating trip", c.alt > 0},
+                   {"gate high", c.gate_high > 0},
+                   {"nonzero alternating sums", c.alt_nonzero > 0}});
+  }
+  return tb.end({{"dc trip", c.dc > 0}, {"gate high", c.gate_high > 0}});
+}
+
+// tone bursts of a few words in noise, the block ratio stays low
+bool pulsed(Bench& tb) {
+  tb.begin("pulsed_tone");
+  std::uniform_real_distribution<double> amp(2000.0, 25000.0);
+  start_after_random_delay(tb);
+  for (int blk = 0; blk < 80; ++blk) {
+    Source& s = tb.source();
+    s.freq = tone_freq(tb, tb.rng()() & 1);
+    s.amplitude = amp(tb.rng());
+    s.sigma = 300.0 + tb.rng()() % 3000;
+    s.pulse_on = 1 + static_cast<int>(tb.rng()() % 24);
+    s.pulse_off = 8 + static_cast<int>(tb.rng()() % 120);
+    s.invalid = (tb.rng()() % 4 == 0) ? 0.1 : 0.0;
+    tb.run(kBlkWords);
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"dc trip", c.dc > 0},
+                 {"alternating trip", c.alt > 0},
+                 {"tested and passed", c.tested_pass > 0},
+                 {"gate high", c.gate_high > 0},
+                 {"gate low", c.gate_low > 0}});
+}
+
+// quiet words with a few lsb of offset read as dc, the floor keeps them out
+bool quiet(Bench& tb) {
+  tb.begin("quiet_offsets");
+  std::uniform_real_distribution<double> off(-48.0, 48.0);
+  start_after_random_delay(tb);
+  for (int blk = 0; blk < 60; ++blk) {
+    Source& s = tb.source();
+    for (int c = 0; c < NUM_CH; ++c) s.offset[c] = off(tb.rng());
+    s.sigma = (tb.rng()() % 3) * 4.0;
+    s.invalid = (tb.rng()() % 3 == 0) ? 0.2 : 0.0;
+    for (int w = 0; w < kBlkWords; ++w) {
+      if (tb.next_is_block_first()) {
+        tb.set_tone_th(tb.random_tone_th());
+        tb.set_pow_min(tb.rng()() % 3 == 0 ? tb.random_pow_min() : kPowMinReset);
+      }
+      tb.step();
+    }
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"below floor", c.below_floor > 0},
+                 {"tone held back by the floor", c.masked_tone > 0},
+                 {"dc trip above the floor", c.dc > 0}});
+}
+
+// invalid slots, single and in bursts, with junk data, over tones and noise
+bool invalid(Bench& tb) {
+  tb.begin("invalid_words");
+  std::uniform_real_distribution<double> frac(0.0, 1.0);
+  start_after_random_delay(tb);
+  for (int blk = 0; blk < 80; ++blk) {
+    Source& s = tb.source();
+    s.freq = tone_freq(tb, tb.rng()() & 1);
+    s.amplitude = (tb.rng()() & 1) ? 8000.0 : 0.0;
+    s.sigma = 1500.0;
+    for (int w = 0; w < kBlkWords; w += kSubWords) {
+      s.invalid = (tb.rng()() % 6 == 0) ? 1.0 : frac(tb.rng()) * 0.6;
+      if (tb.next_is_block_first()) tb.set_pow_min(tb.rng()() % 4 == 0 ? 0 : kPowMinReset);
+      tb.run(kSubWords);
+    }
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"invalid words", c.invalid_words > 0},
+                 {"sub-block with no valid word", c.empty > 0},
+                 {"dc trip", c.dc > 0},
+                 {"alternating trip", c.alt > 0},
+                 {"gate high", c.gate_high > 0}});
+}
+
+// constant and alternating levels with thresholds at the exact bounds, and full scale
+bool bounds(Bench& tb) {
+  tb.begin("exact_bounds");
+  start_after_random_delay(tb);
+  Source& s = tb.source();
+  std::uniform_int_distribution<int> level(1, 4095);
+  for (int blk = 0; blk < 96; ++blk) {
+    const int v = level(tb.rng());
+    const int kind = static_cast<int>(tb.rng()() % 4);
+    s = Source();
+    s.use_constant = kind == 0;
+    s.constant = (tb.rng()() & 1) ? v * 8 : -v * 8;
+    s.square = true;
+    s.amplitude = v * 8;
+    s.freq = tone_freq(tb, true);
+    s.phase = 0.25;
+    s.extreme = kind == 3;
+    while (!tb.next_is_block_first()) tb.step();
+
+    // a dc or alternating level gives exactly 2^15 times L^2, the floor exactly v^2 2^14
+    const uint32_t th = 32768 + static_cast<int>(tb.rng()() % 3) - 1;
+    const uint32_t pow = static_cast<uint32_t>(v) * static_cast<uint32_t>(v) +
+                         static_cast<int>(tb.rng()() % 3) - 1;
+    tb.set_tone_th(kind == 3 ? tb.random_tone_th() : th);
+    tb.set_pow_min(kind == 3 ? 4095u * 4095u : pow);
+    tb.run(kBlkWords);
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"dc ratio equal to the bound", c.dc_equal > 0},
+                 {"alternating ratio equal to the bound", c.alt_equal > 0},
+                 {"floor equal to the bound", c.floor_equal > 0},
+                 {"dc trip", c.dc > 0},
+                 {"alternating trip", c.alt > 0},
+                 {"below floor", c.below_floor > 0},
+                 {"tested and passed", c.tested_pass > 0}});
+}
+
+// everything at once, thresholds on and next to block boundaries, two resets
+bool mixed(Bench& tb) {
+  tb.begin("random_mix");
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  for (int part = 0; part < 3; ++part) {
+    start_after_random_delay(tb);
+    for (int blk = 0; blk < 50; ++blk) {
+      Source& s = tb.source();
+      s = Source();
+      s.sigma = 4000.0 * unit(tb.rng()) * unit(tb.rng());
+      s.freq = tone_freq(tb, tb.rng()() & 1);
+      s.amplitude = (tb.rng()() % 3 == 0) ? 0.0 : 20000.0 * unit(tb.rng());
+      s.pulse_on = (tb.rng()() & 1) ? static_cast<int>(tb.rng()() % 20) : 0;
+      s.pulse_off = 5 + static_cast<int>(tb.rng()() % 50);
+      s.invalid = (tb.rng()() % 3 == 0) ? 0.3 * unit(tb.rng()) : 0.0;
+      for (int c = 0; c < NUM_CH; ++c) s.offset[c] = 30.0 * (unit(tb.rng()) - 0.5);
+      for (int w = 0; w < kBlkWords; ++w) {
+        const bool edge = tb.next_is_block_first() || tb.slot() == kBlkWords - 3 ||
+                          tb.slot() == 0;
+        if (edge && tb.rng()() % 3 == 0) {
+          tb.set_tone_th(tb.random_tone_th());
+          tb.set_pow_min(tb.random_pow_min());
+        }
+        tb.step();
+      }
+    }
+    if (part < 2) tb.reset(1 + static_cast<int>(tb.rng()() % 4));
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"dc trip", c.dc > 0},
+                 {"alternating trip", c.alt > 0},
+                 {"both trips", c.both > 0},
+                 {"below floor", c.below_floor > 0},
+                 {"threshold of the block decides", c.threshold_matters > 0},
+                 {"reset under traffic", c.resets >= 3},
+                 {"gate high", c.gate_high > 0}});
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  const char* plus = Verilated::commandArgsPlusMatch("seed=");
+  if (plus && *plus) {
+    seed = static_cast<uint32_t>(std::strtoul(std::strchr(plus, '=') + 1, nullptr, 10));
+  }
+
+  Bench tb(seed);
+  const std::vector<Case> cases = {noise,
+                                   [](Bench& b) { return tones(b, false); },
+                                   [](Bench& b) { return tones(b, true); },
+                                   pulsed,
+                                   quiet,
+                                   invalid,
+                                   bounds,
+                                   mixed};
+  int failed = 0;
+  for (const Case& run : cases) {
+    if (!run(tb)) ++failed;
+  }
+  std::printf("END %s\n", Bench::config_name().c_str());
+  return failed ? 1 : 0;
+}
