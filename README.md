@@ -32,7 +32,9 @@ and it estimates those mismatches from the same stream on fixed windows.
 - Windowed statistics in blocks of 2^8 samples per channel. Blind blocks
   (silence, tones on their own images, energy near DC or fs/2, overrange
   bursts) and their neighbours are left out, so pulsed traffic still
-  calibrates.
+  calibrates. Tones on their own images are also caught in sub-blocks of
+  8 word slots ahead of the statistics, so a pulsed tone at k fs/NUM_CH is
+  masked too, and the qualifier takes its thresholds once per block.
 - LMS loops with per-parameter steps, leakage, clamps, gain referenced to the
   channel mean and mean skew held at zero.
 - APB4 register file with foreground override, readback, statistics snapshot,
@@ -59,6 +61,8 @@ make sweep      # every parameter set of the full list
 make coef       # regenerates the differentiator table and prints its errors
 make synth      # ASAP7 synthesis and timing at 3.0 ns, default and largest build
 make pnr        # ASAP7 layout unit by unit
+make gates      # the synthesized default build in Icarus against the model, from unknown state
+make study      # double-precision closed loop of the release and whitened estimators
 ```
 
 The CI builds are the default (8, 12, 15), the smallest (4, 10, 7) and the
@@ -74,9 +78,11 @@ OpenROAD flow on one unit at a time from `syn/config.mk` and
 
 Spurs are the largest interleaving spur in dBFS of a -1 dBFS tone, measured
 by NumPy's FFT on the captured output after 2^24 aggregate samples. Use-case
-runs are at seed 1. The synthesis figures were taken before the last change to
-`tic_stats` and `tic_qual` (the per-block overrange count), which has not been
-synthesized since.
+runs are at seed 1 and the default build unless the row says otherwise. Rows
+marked * were measured before the sub-block tone test and the statistics
+delay were added, and rows marked † before its alternating test was extended
+to every NUM_CH and its POW_MIN floor was added; neither has been repeated
+since.
 
 | What | Measured | Target | Make target (test) |
 |---|---|---|---|
@@ -85,65 +91,89 @@ synthesized since.
 | output against the double model, fixed coefficients | within 1 LSB | 1 LSB | `make test` (double_model) |
 | differentiator ripple at 15 taps, 0.02 to 0.40 fs | 0.699% | below 0.7% | `make coef` |
 | cold start, tone, (8, 12, 15), five tones | -91.0 to -102.1 dBFS | -72 dBFS | `make perf` (converge_tone, converge_tone_sweep) |
-| cold start, tone, (8, 10, 15), four tones | -86.0 to -90.7 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (converge_tone_sweep) |
-| cold start, tone, (8, 12, 7), four tones | -90.8 to -100.2 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=12 DIFF_TAPS=7 PERF=1` (converge_tone_sweep) |
+| cold start, tone, (8, 10, 15), four tones * | -86.0 to -90.7 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (converge_tone_sweep) |
+| cold start, tone, (8, 12, 7), four tones * | -90.8 to -100.2 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=12 DIFF_TAPS=7 PERF=1` (converge_tone_sweep) |
 | cold start, one channel at +max and the rest at -max, NUM_CH 8 | -98.9 and -93.4 dBFS | -72 dBFS | `make perf` (converge_extreme) |
-| the same at (16, 14, 23) | -106.2 and -103.4 dBFS | -72 dBFS | `make perf` (converge_extreme) |
+| the same at (16, 14, 23) * | -106.2 and -103.4 dBFS | -72 dBFS | `make perf` (converge_extreme) |
 | cold start, one word in ten invalid | -97.4 dBFS | -72 dBFS | `make perf` (converge_drop) |
-| cold start, pulsed traffic, 20% duty | -72.3 dBFS | -72 dBFS | `make perf` (converge_pulsed) |
-| noise of width fs/256, fs/64, then probed | -88.5, -88.6 dBFS | -72 dBFS | `make perf` (converge_noise_bands) |
-| noise of width fs/16, whole band, then probed | -65.2, -60.0 dBFS | -72 dBFS | `make perf` (converge_noise_bands) |
+| cold start, pulsed traffic, 20% duty | -77.6 dBFS | -72 dBFS | `make perf` (converge_pulsed) |
+| noise of width fs/256, fs/64 at 0.21 fs, then probed | -88.5, -88.6 dBFS | -72 dBFS | `make perf` (converge_noise_bands) |
+| noise of width fs/16 at 0.21 fs, whole band, then probed | -58.9, -60.0 dBFS | -72 dBFS | `make perf` (converge_noise_bands) |
 | drift, 0.5 ps skew ramp and 0.2% gain over 2^25 samples | worst -78.6 dBFS in 512 blocks | -66 dBFS | `make perf` (drift) |
-| blind inputs, 15 classes, largest move (offset, gain, skew units) | 22, 5, 4 | 82, 157, 13 | `make perf` (hold_all) |
-| spur target after the blind input ends | -79.7 to -89.5 dBFS | -72 dBFS | `make perf` (hold_all) |
+| blind inputs, 18 classes, largest move (offset, gain, skew units) | 23, 4, 2 | 82, 157, 13 | `make perf` (hold_all) |
+| spur target after the blind input ends | -79.2 to -88.6 dBFS | -72 dBFS | `make perf` (hold_all) |
+| tone at fs/8 and 3 fs/8 on 24 words in 128, largest move | 5, 2, 1 units, then -94.6 and -98.0 dBFS | 82, 157, 13 units, then -72 dBFS | `make perf` (hold_pulsed_tone) |
+| the same at (16, 14, 23) † | 7, 6, 2 units, then -96.8 and -91.3 dBFS | 82, 157, 13 units, then -72 dBFS | `make perf` (hold_pulsed_tone) |
 | clipping channel, offset bias against a clean run | 0.00 units | 82 units | `make perf` (review_clipping_channel) |
-| cells, (8, 12, 15) and (16, 14, 23) | 267,624 and 377,561 | | `make synth` |
-| worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock | +1,183 and +1,227 ps (`tic_loop`) | 0 or more | `make synth` |
-| worst input-to-output path (`i_paddr` to `o_pslverr`) | +322 and +319 ps | 0 or more | `make synth` |
-| `tic_coef` at (4, 10, 7) routed | 0 DRC, setup +991 ps, hold +14.7 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef UNIT_PARAMS=4-10-7` |
-| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded, each under 3 minutes | all pass | `make formal` |
-| swap proof on the uncut window counter | unbounded, 2 to 4 minutes in three runs, more than 12 in a fourth | pass | `make formal-full` |
-| RTL line and branch coverage, three CI builds | 99.1% and 98.2% | 90% | `make coverage` |
-| cover points of the test plan | 41 of 41 hit | all | `make coverage` |
-| planted faults (deliberate test bugs on copies) | 27 killed, 1 proven equivalent, 2 waived of 30 | 30, at most 2 waived | `make mutants` |
+| worst spur when CONVERGED rises at the CONV_OFF reset value, DATA_W 10, 12, 14 † | -87.3, -89.2, -92.1 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (review_conv_off_scale), likewise 12 and 14 |
+| tones at 0.401 and 0.4105 fs, cold start † | -99.8 and -98.5 dBFS | -72 dBFS | `make perf` (review_nyquist_edge) |
+| cells, (8, 12, 15) and (16, 14, 23) * | 267,624 and 377,561 | | `make synth` |
+| worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock * | +1,183 and +1,227 ps (`tic_loop`) | 0 or more | `make synth` |
+| worst input-to-output path (`i_paddr` to `o_pslverr`) * | +322 and +319 ps | 0 or more | `make synth` |
+| `tic_ingest` at (8, 12, 15) routed, 36,705 cells | 0 DRC, setup +733 ps, hold +33.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_ingest` |
+| `tic_coef` at (8, 12, 15) routed, 8,091 cells | 0 DRC, setup +1,023 ps, hold +22.5 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef` |
+| `tic_coef` at (4, 10, 7) routed * | 0 DRC, setup +991 ps, hold +14.7 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef UNIT_PARAMS=4-10-7` |
+| synthesized default build in Icarus from unknown state, 4,000 cycles of traffic and APB in tracking mode | o_valid, o_data (3,808 words), o_ovr, o_pready, o_pslverr and o_prdata (311 transfers) match the model; o_irq unknown from cycle 449 | every output matches and is known after reset | `make gates` |
+| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded, each under 4 minutes | all pass | `make formal` |
+| swap proof on the uncut window counter * | unbounded, 2 to 4 minutes in three runs, more than 12 in a fourth | pass | `make formal-full` |
+| RTL line and branch coverage, three CI builds | 99.1% and 98.4% | 90% | `make coverage` |
+| cover points of the test plan | 45 of 45 hit | all | `make coverage` |
+| planted faults (deliberate test bugs on copies) | 34 killed, 1 proven equivalent, 2 waived of 37 | all killed or proven equivalent, at most 2 waived | `make mutants` |
+
+The whitened image-power estimator was run in the double-precision model
+beside the release estimator (`make study`, seed 1). Neither of its two forms
+meets -72 dBFS on band-limited noise, and doc/design_review.rst gives the
+figures and the reason the release estimator stays.
 
 ## Known issues
 
-- Broadband noise still limits the skew estimate. After converging on noise of
-  width fs/16 or the whole band, probes show -65.2 and -60.0 dBFS against
-  -72 dBFS. The adjacent-correlation estimator uses the signal as its own
-  reference, so its self-noise falls only as the square root of the sample
-  count. An estimator driven by image energy in the empty bands is the
-  candidate redesign.
+- Use case 2 is not met on band-limited noise. After converging on noise of
+  width fs/16 at 0.21 fs or over the whole band, probes show -58.9 and
+  -60.0 dBFS against -72 dBFS, and `make study` finds noise bands where the
+  release estimator leaves -38 to -44 dBFS at (8, 12, 15) (some of the wide
+  bands, and bands of width fs/16 and fs/64 at other centres). Gain from channel power and skew from
+  adjacent-channel correlation use the signal as its own reference. The
+  whitened image-power redesign was modelled in two forms and met the target
+  in neither, because the signal's own scatter in the gradient limits it too;
+  it is not in the block.
 - `converge_noise_cold` fails. With ±64 LSB offsets and noise over the band at
-  a quarter of full scale, probes reach -52.8 dBFS at (8, 12, 15) and
-  -53.4 dBFS at (8, 10, 15). A step schedule that firmware writes to STEP
-  (`converge_noise_cold_sched`) reaches -60.9 and -61.5 dBFS. The cause is the
-  self-noise above, not a bias.
-- Pulsed traffic meets the spur target by 0.3 dB only (-72.3 dBFS).
+  a quarter of full scale, probes reach -52.8 dBFS at (8, 12, 15). A step
+  schedule that firmware writes to STEP (`converge_noise_cold_sched`) reaches
+  -60.9 dBFS. The cause is the self-noise above, not a bias.
+- The sub-block tone test costs about 6 dB on noise of width fs/16 at 0.21 fs
+  (-58.9 dBFS against -65.2 before it), because that band holds 3 fs/16 and
+  the alternating test gates some of its sub-blocks, which are not a random
+  choice of the signal. Without the alternating sub-block test at NUM_CH 8 a
+  pulsed tone at fs/16 moved the gains by 7%.
+- Tones within 0.004 fs of a multiple of fs/(2 NUM_CH) trip the sub-block
+  test in most sub-blocks and are blind. Tones at odd multiples of
+  fs/(2 NUM_CH) are blind at every NUM_CH, because the release estimator cannot
+  see every mode of their images, and at NUM_CH 16 so are multiples of fs/16.
+- The cold-start tests lower the tone where a draw of +64 LSB offset and +3%
+  gain would clip, so the clipping corner at DATA_W 10 is not run.
 - The design is larger than planned: 267,624 and 377,561 cells against about
-  148,000 and 187,000, mostly `tic_diff` and `tic_stats`.
-- Layout has been run to the end for `tic_coef` at the smallest build only,
-  and the synthesized netlist has not been simulated in Icarus. The other
-  slacks are from synthesis with an ideal clock.
+  148,000 and 187,000, mostly `tic_diff` and `tic_stats`, before the statistics
+  delay (about 5,800 flip-flops at the default build) was added. The fold
+  adders of `tic_stats` are not yet shared.
+- `make gates` fails: in the synthesized default build, o_irq becomes unknown
+  at cycle 449 and stays so. Unknown values in the block sums of `tic_stats`
+  reach the qualifier's verdict, the window fold and the statistics-saturation
+  sticky bit. Whether an uninitialised register or the pessimism of the cell
+  models causes it has not been found; the default build's RTL tests pass with
+  every register started at random and at all ones. Every other output
+  matches the model.
+- Layout at the default build has been run to the end for `tic_ingest` and
+  `tic_coef` only. `tic_qual`, `tic_regs`, `tic_diff`, `tic_stats` and
+  `tic_loop` have no routed result, and the full-size synthesis figures
+  predate the statistics delay.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
-- The CONV_OFF reset value suits DATA_W 12. At DATA_W 10 it leaves about
-  12 dB less margin, and firmware scales it by 2^(DATA_W - 12).
-- A qualifier threshold written while a block is being judged can mix old and
-  new values in that block's tests.
-- Tones from 0.40 to 0.415 fs are neither judged blind nor inside the band the
-  loops are specified for.
 - A multitone whose sum or difference frequencies fall on k fs/NUM_CH biases
-  gain and skew, and no blind test catches it.
+  gain and skew, and no blind test catches it. This was not measured again.
 - The use-case runs were made at one seed, and `make sweep` was not run.
-- The estimation model starts the loop engine in its verdict cycle, while the
-  RTL starts it 24 to 36 cycles later. Tests keep CTRL writes out of that
-  interval.
 - The uncut swap proof finished in 2 to 4 minutes in three runs and had not
   finished after 12 minutes in a fourth, so CI relies on `swap_window` with
   `spacing` and the uncut proof runs under `make formal-full`.
 - The formal wrappers bind to internal signal names of `tic_coef`,
   `tic_ingest` and `tic_diff`, so a rename breaks the proofs.
-
