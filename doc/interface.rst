@@ -357,10 +357,10 @@ W1S write one to set.
      - block identifier
    * - 0x004
      - VERSION
-     - [31:0]
+     - [31:16] MAJOR, [15:0] MINOR
      - RO
      - 0x00010000
-     - register map version
+     - release of the block and its register map, 1.0
    * - 0x008
      - CONFIG
      - [4:0] NUM_CH, [12:8] DATA_W, [20:16] DIFF_TAPS, [28:24] LATENCY

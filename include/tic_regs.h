@@ -57,6 +57,10 @@
 #define TIC_CONFIG_DIFF_TAPS(v)  (((v) >> 16) & 0x1Fu)
 #define TIC_CONFIG_LATENCY(v)    (((v) >> 24) & 0x1Fu)
 
+/* VERSION */
+#define TIC_VERSION_MAJOR(v)     (((v) >> 16) & 0xFFFFu)
+#define TIC_VERSION_MINOR(v)     ((v) & 0xFFFFu)
+
 /* CTRL */
 #define TIC_CTRL_MODE_MASK       0x3u
 #define TIC_MODE_BYPASS          0x0u

@@ -5,6 +5,7 @@ from pathlib import Path
 
 # metric, test, meaning
 CHECKS = [
+    ("detailedroute__route__net", lambda v: v > 0, "nets routed"),
     ("detailedroute__route__drc_errors", lambda v: v == 0, "routing DRC errors"),
     ("finish__timing__setup__ws", lambda v: v >= 0, "worst setup slack over WC and BC (ps)"),
     ("finish__timing__hold__ws", lambda v: v >= 0, "worst hold slack over WC and BC (ps)"),
@@ -14,14 +15,16 @@ CHECKS = [
 def main():
     logs = Path(sys.argv[1])
     metrics = {}
+    status = 0
     for path in sorted(logs.glob("*.json")):
         try:
             data = json.loads(path.read_text())
-        except json.JSONDecodeError:
+        except json.JSONDecodeError as err:
+            print(f"pnr: {path.name} does not parse: {err}")
+            status = 1
             continue
         if isinstance(data, dict):
             metrics.update(data)
-    status = 0
     for key, test, meaning in CHECKS:
         if key not in metrics:
             print(f"pnr: {meaning}: {key} not reported")
