@@ -11,6 +11,13 @@ fresh model and context, and its own seed derived from the run seed and the
 test name. Registers set up at reset take random initial values, so nothing
 can rely on them.
 
+The harness also checks the port rules that hold in every cycle. While
+``i_rst_n`` is low, ``o_valid``, ``o_pready`` and ``o_irq`` must be low.
+After the first reset, ``o_ovr`` must be zero on a word with ``o_valid`` low
+and ``o_prdata`` must be zero outside the last cycle of a read. Its blocking
+APB master also counts the wait cycles of every transfer (none for a write,
+one for a read).
+
 The expected values come from models written from the specification, never
 from the RTL:
 
@@ -27,7 +34,8 @@ from the RTL:
    * - transaction-level model
      - ``dv/model/tic_model_dp.cpp``
      - bit-exact datapath, window timing, swap rules and registers, compared
-       word by word by the scoreboard
+       word by word by the scoreboard, except the data of a read that returns
+       ``o_pslverr``
    * - estimation model
      - ``dv/model/tic_model_est.cpp``
      - statistics, block and window verdicts, loop engine and convergence
@@ -37,6 +45,10 @@ from the RTL:
    * - spur measurement
      - ``dv/scripts/spur.py``
      - NumPy FFT of the captured output, worst interleaving spur in dBFS
+
+The model takes ID and VERSION from ``include/tic_regs.h``, so
+``release_id_version`` checks both against the values of :doc:`interface`
+instead, and ``release_apb_errors`` checks that an error read returns zero.
 
 The loop engine, the differentiator, the pipeline head and the sub-block tone
 test also have unit testbenches (``dv/unit/loop``, ``dv/unit/diff``,
@@ -102,6 +114,14 @@ builds a test is restricted to; the other tests run in all three.
    * - random operations
      - ``soak_random_ops``
      - all
+   * - release checks
+     - ``release_id_version``, ``release_apb_errors``,
+       ``release_irq_converged``, ``release_freeze_events``,
+       ``release_clamp_sticky``, ``release_loop_leakage``
+     - all
+   * - release checks
+     - ``release_stats_saturation_irq``
+     - smallest
    * - convergence
      - ``converge_tone``, ``adc_bandwidth_spur``, ``hold_short``
      - default
@@ -118,7 +138,96 @@ builds a test is restricted to; the other tests run in all three.
        ``review_nyquist_edge`` (perf)
      - all
 
-``make -C dv list`` prints the tests of a build.
+``make -C dv list`` prints every registered test and marks the perf tests. It
+does not apply the build restrictions of the table.
+
+Features and tests
+------------------
+
+The table names the top-level tests that check each feature of the
+requirements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - latency of 12 cycles in every mode, ``o_valid`` and ``o_ovr``
+     - ``latency_modes`` (against the input alone), the scoreboard of every
+       datapath test
+   * - bypass output
+     - ``bypass_exact``, ``reset_first_cycle``
+   * - modes and mode changes, frozen bank
+     - ``latency_modes``, ``ctrl_write_at_window_start``,
+       ``frozen_after_tracking``
+   * - correction bit for bit against the model
+     - ``frozen_random_sets``, ``swap_full_range``, ``soak_random_ops``,
+       ``tracking_matches_act``
+   * - 1 LSB against the double-precision correction
+     - ``double_model``, ``ch16_full_skew``, ``soak_random_ops``
+   * - output saturation and STICKY_OSAT
+     - ``saturation_full_scale``, ``osat_per_channel``
+   * - swap at a window start, one set per word
+     - ``swap_full_range``, ``window_rewrite_12_14``, ``apply_at_window_start``,
+       ``read_at_swap``
+   * - events that meet in one cycle
+     - ``apply_at_window_start``, ``apply_twice``, ``fg_write_at_swap``,
+       ``ctrl_write_at_window_start``, ``window_write_at_window_start``,
+       ``w1c_meets_event``, ``review_ctrl_after_verdict``,
+       ``review_enable_during_run``
+   * - statistics, snapshot and WIN_COUNT
+     - ``stats_snapshot``, ``stats_long_window``
+   * - block and window verdicts, sub-block gating, thresholds, STATUS
+     - ``stats_snapshot``, ``qual_sub_block_gating``, ``qual_threshold_write``,
+       ``review_pulsed_windows``
+   * - loop engine, steps, enables and result swaps
+     - ``track_exact``, ``release_loop_leakage``, ``review_enable_during_run``
+   * - leakage, and gain and skew held at a zero mean
+     - ``release_loop_leakage``, ``release_clamp_sticky``,
+       ``review_override_mean_shift``
+   * - clamps and their STICKY_MISC bits
+     - ``offset_clamp``, ``release_clamp_sticky``
+   * - CONVERGED and its interrupt
+     - ``stats_snapshot``, ``converge_tone``, ``release_irq_converged``
+   * - freeze events, STICKY_MISC FREEZE and its interrupt
+     - ``release_freeze_events``, ``release_stats_saturation_irq``
+   * - SATURATION interrupt from each of its three sources
+     - ``irq_overrange``, ``saturation_full_scale``,
+       ``release_stats_saturation_irq``
+   * - ID, VERSION, CONFIG, reset values, fields, illegal writes, strobes
+     - ``release_id_version``, ``regs_reset_values``, ``regs_rw_fields``,
+       ``regs_illegal_writes``, ``regs_pstrb``
+   * - APB responses and error data
+     - ``regs_illegal_writes``, ``release_apb_errors``, the harness checks
+   * - reset, and access in the first cycle after it
+     - the reset group, ``release_apb_errors``
+   * - foreground override and readback
+     - ``use_case_override``, ``frozen_random_sets``
+   * - tone exactly at 3 fs/8
+     - ``hold_short`` (default build), ``hold_all`` (perf)
+   * - overrange on one sub-ADC only
+     - ``release_freeze_events``, ``irq_overrange``, ``hold_all`` and
+       ``review_clipping_channel`` (perf)
+   * - window length rewritten mid-window
+     - ``window_rewrite_12_14``, ``window_rewrite_14_12``,
+       ``window_rewrite_12_24``
+   * - NUM_CH 16 at full skew range
+     - ``ch16_full_skew``
+   * - reset while a swap is pending
+     - ``reset_apply_pending``, ``reset_discards_result``
+   * - use case 2, convergence from cold
+     - ``converge_tone`` (default build), the convergence group (perf)
+   * - use case 3, drift
+     - ``drift`` (perf)
+   * - use case 4, blind inputs
+     - ``hold_short`` (default build), ``hold_all``, ``hold_pulsed_tone``
+       (perf)
+   * - the converter model's own bandwidth spur
+     - ``adc_bandwidth_spur``
+
+Two requirements have no top-level test. Parameter sets other than the three
+CI builds are run only by ``make sweep``, and no target checks that an illegal
+parameter value stops elaboration.
 
 Formal proofs
 -------------
@@ -272,9 +381,10 @@ fails, naming them, when any is not hit. Cover points cannot be excluded.
 The saturation points are reached by ``stats_long_window`` on the smallest
 build, and the offset clamp by ``offset_clamp``. A window start while the loop
 engine runs has no cover point, because it cannot happen at the top level with
-legal settings: the verdict arrives within the first block of a window and the
-engine needs at most 261 cycles, so it is done long before the shortest window
-(1,024 cycles) ends. The rule that cancels such a result is exercised by the
+legal settings. The verdict arrives ``V`` cycles into a window (at most 324),
+one block and ``NUM_CH + 52`` cycles after its start, and the engine needs at
+most 261 cycles more. It is therefore done within 586 cycles, and the shortest
+window lasts 1,024 cycles. The rule that cancels such a result is exercised by the
 ``tic_coef`` unit testbench (``window_at_start`` and ``window_inside_run``).
 
 Only RTL files count towards the line and branch figures. The regions left out
