@@ -237,9 +237,9 @@ RegKind DpModel::decode(uint32_t addr) const {
 uint32_t DpModel::reset_value(uint32_t addr) const {
   switch (addr) {
     case TIC_REG_ID:
-      return TIC_BLOCK_ID;
+      return 0x54494143u;
     case TIC_REG_VERSION:
-      return TIC_BLOCK_VERSION;
+      return 0x00010000u;
     case TIC_REG_CONFIG:
       return static_cast<uint32_t>(num_ch_) | (uint32_t(data_w_) << 8) |
              (uint32_t(diff_taps_) << 16) | (uint32_t(kDpLatency) << 24);
@@ -537,8 +537,8 @@ DpOut DpModel::step(const DpIn& in) {
     o.pready = true;
     o.apb_done = true;
     o.pslverr = read_err_;
-    o.prdata = read_data_;
-    o.prdata_known = read_err_ ? 0 : read_known_;
+    o.prdata = read_err_ ? 0 : read_data_;
+    o.prdata_known = read_err_ ? 0xFFFFFFFFu : read_known_;
     apb_ = Apb::kIdle;
   }
 
