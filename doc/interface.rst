@@ -269,16 +269,17 @@ window length.
    * - ``NUM_CH``
      - ``V``
    * - 4
-     - 120
+     - 124
    * - 8
-     - 188
+     - 196
    * - 16
-     - 324
+     - 340
 
-``V`` is ``2^(4 + log2(NUM_CH)) + NUM_CH + 52``, the length of one block in
-word slots plus the statistics delay, the block and window tests and the
-hand-over. The engine starts well inside window ``W+1`` because every window
-is at least 16 blocks long.
+``V`` is ``2^(4 + log2(NUM_CH)) + 2 NUM_CH + 52``, the length of one block in
+word slots plus the statistics delay, the block test, the fold of the last
+block into the window sums, the window test and the hand-over. The engine
+starts well inside window ``W+1`` because every window is at least 16 blocks
+long.
 
 The engine uses the loop enables, STEP and the CONV registers in force in its
 start cycle, and the mode must be tracking in that cycle. A CTRL write that

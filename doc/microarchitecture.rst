@@ -181,14 +181,33 @@ block after reset has no block before it and is never added. Window sums are 48
 bits. S1 and A cannot overflow. S2 and X saturate at -2^47 and 2^47 - 1, and a
 saturation sets the window's SAT flag and raises a statistics-saturation event.
 
-The snapshot of window ``W`` is taken when the decision on its last block is
-made, that is once the first block of window ``W + 1`` has been judged. It holds
-the four sums per channel, the accepted word count of the added blocks, the
-count of invalid-gated word slots of the window, the window's own ``WIN_LOG2``,
-its SAT flag, whether any word slot of the window had the bypass flag, and the
-apply and tracking flags of the first word of window ``W + 1``. The window sums
-then restart from zero with no block lost. WIN_COUNT increments with every
-snapshot.
+One adder per sum is shared by the channels. Every block verdict starts a fold
+of ``NUM_CH`` cycles in the cycle after it, whether or not the held block is
+added. In each of these cycles the adders take channel 0 of the window sums
+and of the held block, the result is written to channel ``NUM_CH - 1``, and
+every other channel of both moves down by one. The window sums are therefore
+back in channel order when the fold ends. A held block that is not added
+contributes zero. Each step is one 48-bit add with saturation between
+registers. The accepted word count is added in the last cycle of the fold, and
+the statistics-saturation event is raised once after the fold if any channel
+saturated.
+
+A block lasts ``16 NUM_CH`` word slots, more than the 48 cycles of its verdict
+and the ``NUM_CH`` cycles of the fold together, so a fold ends before the next
+block is handed over or judged. A window start does not act on the fold. A reset
+abandons a fold in progress. The window sums are not cleared by a snapshot or a
+reset. Instead, the next fold takes zero in place of the window sums of every
+channel it passes, which clears them whether or not it adds a block. The count
+and the SAT flag are cleared directly.
+
+The snapshot of window ``W`` is taken in the cycle after the fold of its last
+block, that is ``NUM_CH + 1`` cycles after the first block of window ``W + 1``
+has been judged. It holds the four sums per channel, the accepted word count of
+the added blocks, the count of invalid-gated word slots of the window, the
+window's own ``WIN_LOG2``, its SAT flag, whether any word slot of the window had
+the bypass flag, and the apply and tracking flags of the first word of window
+``W + 1``. The window sums then restart from zero with no block lost. WIN_COUNT
+increments with every snapshot.
 
 Qualifier
 ---------

@@ -281,14 +281,10 @@ module tic_stats
     blk_win_first_r <= blk_win_first_nxt;
     if (ctl_chan.blk_last) begin
       for (int c = 0; c < NUM_CH; c++) begin
-        prev_r[c].s1  <= o_blk_s1[c];
-        prev_r[c].alt <= o_blk_alt[c];
-        prev_r[c].s2  <= o_blk_s2[c];
-        prev_r[c].x   <= o_blk_x[c];
-        o_blk_s1[c]   <= blk_acc_nxt[c].s1;
-        o_blk_alt[c]  <= blk_acc_nxt[c].alt;
-        o_blk_s2[c]   <= blk_acc_nxt[c].s2;
-        o_blk_x[c]    <= blk_acc_nxt[c].x;
+        o_blk_s1[c]  <= blk_acc_nxt[c].s1;
+        o_blk_alt[c] <= blk_acc_nxt[c].alt;
+        o_blk_s2[c]  <= blk_acc_nxt[c].s2;
+        o_blk_x[c]   <= blk_acc_nxt[c].x;
       end
       prev_cnt_r <= o_blk_cnt;
       o_blk_cnt  <= blk_cnt_nxt;
@@ -371,73 +367,117 @@ module tic_stats
     end
   end
 
-  // fold decision, registered so that the wide window muxes are driven from a flop
-  logic pass_blk_r;
-  logic pass_before_r;
-  logic fold_r;
+  // fold sequencing, one channel per cycle for NUM_CH cycles after every block verdict
+  logic            pass_blk_r;
+  logic            pass_before_r;
+  logic            fold_busy_r;
+  logic            fold_add_r;
+  logic [CH_W-1:0] fold_ch_r;
+  logic            fold_last;
+  logic            fold_sat_r;
+  logic            fold_done_r;
+  logic            snap_due_r;
+  logic            win_fresh_r;
+  logic            step_sat;
+
+  assign fold_last = fold_busy_r & (fold_ch_r == CH_W'(NUM_CH - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_blk_r    <= 1'b0;
       pass_before_r <= 1'b0;
-      fold_r        <= 1'b0;
+      fold_busy_r   <= 1'b0;
+      fold_add_r    <= 1'b0;
+      fold_ch_r     <= '0;
+      fold_sat_r    <= 1'b0;
+      fold_done_r   <= 1'b0;
+      snap_due_r    <= 1'b0;
       snap_r        <= 1'b0;
+      win_fresh_r   <= 1'b1;
     end else begin
       if (i_blk_verdict_valid) begin
         pass_before_r <= pass_blk_r;
         pass_blk_r    <= i_blk_pass;
+        fold_busy_r   <= 1'b1;
+        fold_add_r    <= pass_before_r & pass_blk_r & i_blk_pass;
+        fold_sat_r    <= 1'b0;
+        snap_due_r    <= out_win_first_r & prev_valid_r;
+      end else if (fold_busy_r) begin
+        fold_busy_r <= !fold_last;
+        fold_ch_r   <= fold_last ? '0 : fold_ch_r + 1'b1;
+        fold_sat_r  <= fold_sat_r | step_sat;
       end
-      fold_r <= i_blk_verdict_valid & pass_before_r & pass_blk_r & i_blk_pass;
-      snap_r <= i_blk_verdict_valid & out_win_first_r & prev_valid_r;
+      fold_done_r <= fold_last;
+      snap_r      <= fold_last & snap_due_r;
+
+      // the window sums are cleared by the next fold, which passes every channel
+      if (snap_r) begin
+        win_fresh_r <= 1'b1;
+      end else if (fold_last) begin
+        win_fresh_r <= 1'b0;
+      end
     end
   end
 
-
-  // window sums
-  win_sums_t                  win_r      [NUM_CH];
-  win_sums_t                  win_folded [NUM_CH];
-  logic      [WORD_CNT_W-1:0] win_cnt_r;
-  logic      [WORD_CNT_W-1:0] cnt_folded;
-  logic                       win_sat_r;
-  logic                       sat_any;
-
-  always_comb begin
-    sat_any = 1'b0;
-    for (int c = 0; c < NUM_CH; c++) begin
-      logic [ACC_W:0] s2_sum;
-      logic [ACC_W:0] x_sum;
-      s2_sum = sat_add(win_r[c].s2, prev_r[c].s2);
-      x_sum  = sat_add(win_r[c].x, prev_r[c].x);
-      if (fold_r) begin
-        win_folded[c].s1  = win_r[c].s1 + ACC_W'(prev_r[c].s1);
-        win_folded[c].alt = win_r[c].alt + ACC_W'(prev_r[c].alt);
-        win_folded[c].s2  = s2_sum[ACC_W-1:0];
-        win_folded[c].x   = x_sum[ACC_W-1:0];
-        sat_any           = sat_any | s2_sum[ACC_W] | x_sum[ACC_W];
-      end else begin
-        win_folded[c] = win_r[c];
+  // the held block turns with the window sums while a fold runs
+  always_ff @(posedge i_clk) begin
+    if (ctl_chan.blk_last) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        prev_r[c].s1  <= o_blk_s1[c];
+        prev_r[c].alt <= o_blk_alt[c];
+        prev_r[c].s2  <= o_blk_s2[c];
+        prev_r[c].x   <= o_blk_x[c];
+      end
+    end else if (fold_busy_r) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        prev_r[c] <= prev_r[(c+1)%NUM_CH];
       end
     end
-    cnt_folded = win_cnt_r + (fold_r ? WORD_CNT_W'(prev_cnt_r) : '0);
+  end
+
+  // one adder per sum on channel 0 of the turning window sums
+  win_sums_t                  win_r     [NUM_CH];
+  win_sums_t                  win_base;
+  blk_sums_t                  fold_blk;
+  win_sums_t                  win_next;
+  logic      [WORD_CNT_W-1:0] win_cnt_r;
+  logic                       win_sat_r;
+
+  always_comb begin
+    logic [ACC_W:0] s2_sum;
+    logic [ACC_W:0] x_sum;
+    win_base     = win_fresh_r ? '0 : win_r[0];
+    fold_blk     = fold_add_r ? prev_r[0] : '0;
+    s2_sum       = sat_add(win_base.s2, fold_blk.s2);
+    x_sum        = sat_add(win_base.x, fold_blk.x);
+    win_next.s1  = win_base.s1 + ACC_W'(fold_blk.s1);
+    win_next.alt = win_base.alt + ACC_W'(fold_blk.alt);
+    win_next.s2  = s2_sum[ACC_W-1:0];
+    win_next.x   = x_sum[ACC_W-1:0];
+    step_sat     = s2_sum[ACC_W] | x_sum[ACC_W];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fold_busy_r) begin
+      for (int c = 0; c < NUM_CH - 1; c++) begin
+        win_r[c] <= win_r[c+1];
+      end
+      win_r[NUM_CH-1] <= win_next;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        win_r[c] <= '0;
-      end
       win_cnt_r <= '0;
       win_sat_r <= 1'b0;
     end else if (snap_r) begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        win_r[c] <= '0;
-      end
       win_cnt_r <= '0;
       win_sat_r <= 1'b0;
-    end else begin
-      win_r     <= win_folded;
-      win_cnt_r <= cnt_folded;
-      win_sat_r <= win_sat_r | sat_any;
+    end else if (fold_busy_r) begin
+      if (fold_last && fold_add_r) begin
+        win_cnt_r <= win_cnt_r + WORD_CNT_W'(prev_cnt_r);
+      end
+      win_sat_r <= win_sat_r | step_sat;
     end
   end
 
@@ -460,18 +500,18 @@ module tic_stats
       o_acc_sat       <= 1'b0;
     end else begin
       o_snap_valid <= snap_r;
-      o_acc_sat    <= sat_any;
+      o_acc_sat    <= fold_done_r & fold_sat_r;
       if (snap_r) begin
         for (int c = 0; c < NUM_CH; c++) begin
-          o_snap_s1[c]  <= win_folded[c].s1;
-          o_snap_alt[c] <= win_folded[c].alt;
-          o_snap_s2[c]  <= win_folded[c].s2;
-          o_snap_x[c]   <= win_folded[c].x;
+          o_snap_s1[c]  <= win_r[c].s1;
+          o_snap_alt[c] <= win_r[c].alt;
+          o_snap_s2[c]  <= win_r[c].s2;
+          o_snap_x[c]   <= win_r[c].x;
         end
-        o_snap_cnt      <= cnt_folded;
+        o_snap_cnt      <= win_cnt_r;
         o_snap_gated    <= closed_gated_r;
         o_snap_win_log2 <= closed_win_log2_r;
-        o_snap_sat      <= win_sat_r | sat_any;
+        o_snap_sat      <= win_sat_r;
         o_snap_bypass   <= closed_bypass_r;
         o_snap_apply    <= closed_apply_r;
         o_snap_tracking <= closed_tracking_r;
@@ -577,10 +617,11 @@ module tic_stats
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tag_r.wstart && in_window_r |-> !closed_valid_r || snap_r);
 
+  // window sums are stale until the fold after a snapshot or reset has passed them
   always_comb begin
     win_s2_positive = 1'b1;
     for (int c = 0; c < NUM_CH; c++) begin
-      win_s2_positive &= !win_r[c].s2[ACC_W-1] && !o_snap_s2[c][ACC_W-1];
+      win_s2_positive &= (win_fresh_r || !win_r[c].s2[ACC_W-1]) && !o_snap_s2[c][ACC_W-1];
     end
   end
 
@@ -589,6 +630,21 @@ module tic_stats
 
   a_sums_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_blk_done |-> blk_in_range);
+
+  a_fold_idle_at_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_verdict_valid |-> !fold_busy_r);
+
+  a_fold_done_before_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_chan.blk_last |-> !fold_busy_r);
+
+  a_fold_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_blk_verdict_valid |=> fold_busy_r && fold_ch_r == '0
+                            ##(NUM_CH - 1) fold_last ##1 !fold_busy_r);
+
+  a_snap_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    snap_r |-> !fold_busy_r && fold_ch_r == '0 && !win_fresh_r);
 `endif
 
 endmodule

@@ -77,8 +77,8 @@ void EstEnv::reset_shadow() {
 }
 
 uint64_t EstEnv::verdict_offset() const {
-  const int nc = tb_.num_ch();
-  return uint64_t{16} * static_cast<uint64_t>(nc) + static_cast<uint64_t>(nc) + 52;
+  const uint64_t nc = static_cast<uint64_t>(tb_.num_ch());
+  return 16 * nc + 2 * nc + 52;
 }
 
 LoopCfg EstEnv::loop_cfg() const {
