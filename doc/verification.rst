@@ -381,9 +381,9 @@ fails, naming them, when any is not hit. Cover points cannot be excluded.
 The saturation points are reached by ``stats_long_window`` on the smallest
 build, and the offset clamp by ``offset_clamp``. A window start while the loop
 engine runs has no cover point, because it cannot happen at the top level with
-legal settings. The verdict arrives ``V`` cycles into a window (at most 324),
-one block and ``NUM_CH + 52`` cycles after its start, and the engine needs at
-most 261 cycles more. It is therefore done within 586 cycles, and the shortest
+legal settings. The verdict arrives ``V`` cycles into a window (at most 340),
+one block and ``2 NUM_CH + 52`` cycles after its start, and the engine needs at
+most 261 cycles more. It is therefore done within 602 cycles, and the shortest
 window lasts 1,024 cycles. The rule that cancels such a result is exercised by the
 ``tic_coef`` unit testbench (``window_at_start`` and ``window_inside_run``).
 
