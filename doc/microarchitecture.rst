@@ -271,6 +271,44 @@ on ``o_data`` in cycle ``u`` reaches ``tic_stats`` in cycle ``u + 21`` and is
 gated in cycle ``u + 22``, so the verdict of the sub-block after a word's own
 arrives exactly in time for the sub-block's first word.
 
+``tic_qual_sub`` meets that latency with the schedule below, where each step is
+registered at the end of its cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``t``
+     - samples of the last word rounded to ``s``
+   * - ``t + 1``
+     - word sums per channel, magnitude sums per four lanes
+   * - ``t + 2``
+     - ``S_c``, ``A_c`` and ``L`` accumulated, whole in ``t + 3``
+   * - ``t + 3``
+     - first pass: ``S_c^2`` and ``A_c^2`` of the lower half of the channels,
+       ``L^2``, and a copy of the upper half's sums
+   * - ``t + 4``
+     - second pass on the copy, sum of the first-pass squares, TONE_TH times
+       each 20-bit half of ``L^2``, the POW_MIN test
+   * - ``t + 5``
+     - MS, AS and the bound
+   * - ``t + 6``
+     - tone tests, the verdict and the gate history
+
+The accumulators take the next sub-block's first word at the end of ``t + 3``,
+which is why the upper half is copied. The squares share ``NUM_CH`` squarers
+for signed sums of 18, 17 or 16 bits (``NUM_CH`` 4, 8 and 16), each used once
+per pass. A squarer forms every cross product of the magnitude's bits once,
+about half the partial products of a multiplier. ``L^2`` is formed on a 20 by
+20 bit multiplier, which in the next cycle takes TONE_TH times the low 20 bits
+of ``L^2`` while a 16 by 20 bit multiplier takes the high 20 bits. The bound is
+``floor(TONE_TH * L^2 / 2^(15 + log2(NUM_CH)))`` and a tone test trips when MS
+(or AS) exceeds it, which is exact because MS and AS are integers. TONE_TH,
+POW_MIN and the block's last-sub-block flag are captured with the last word
+slot and held until the next sub-block ends, so a sub-block must always be 8
+word slots long.
+
 Block test
 ~~~~~~~~~~
 

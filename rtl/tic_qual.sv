@@ -74,7 +74,7 @@ module tic_qual
   localparam int FRAC_W = 8;
   localparam int WIN_CMP_W = FRAC_W + (1 << WIN_LOG2_W) + CH_W - LANE_W;
 
-  // step schedule, two bubbles so that PB and the tone scale are back in time
+  // step schedule, two bubbles so that the tone scale is back in time
   localparam int STEP_SCALE = NUM_CH;
   localparam int STEP_TONE = NUM_CH + 3;
   localparam int STEP_DC = NUM_CH + 4;
@@ -309,31 +309,23 @@ module tic_qual
     end
   end
 
-  op_e                 op_r;
-  logic [ MUL_A_W-1:0] mul_a_r[2];
-  logic [ MUL_B_W-1:0] mul_b_r[2];
-  logic [BLK_S2_W-1:0] s2_r;
-  logic [BLK_S2_W-1:0] x_r;
+  op_e                op_r;
+  logic [MUL_A_W-1:0] mul_a_r[2];
+  logic [MUL_B_W-1:0] mul_b_r[2];
 
   always_ff @(posedge i_clk) begin
     mul_a_r <= mul_a_sel;
     mul_b_r <= mul_b_sel;
-    s2_r    <= s2_sel;
-    x_r     <= x_sel;
   end
 
   // multiply
-  op_e                 op_mul_r;
-  logic [ MUL_P_W-1:0] prod_r   [2];
-  logic [BLK_S2_W-1:0] s2_mul_r;
-  logic [BLK_S2_W-1:0] x_mul_r;
+  op_e                op_mul_r;
+  logic [MUL_P_W-1:0] prod_r   [2];
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < 2; m++) begin
       prod_r[m] <= MUL_P_W'(mul_a_r[m]) * MUL_P_W'(mul_b_r[m]);
     end
-    s2_mul_r <= s2_r;
-    x_mul_r  <= x_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -365,11 +357,17 @@ module tic_qual
       a2_r <= '0;
       pb_r <= '0;
       xb_r <= '0;
-    end else if (op_mul_r == OP_CHAN) begin
-      m2_r <= m2_r + M2_W'(prod_r[0][SQ_W-1:0]);
-      a2_r <= a2_r + M2_W'(prod_r[1][SQ_W-1:0]);
-      pb_r <= pb_r + PB_W'(s2_mul_r);
-      xb_r <= xb_r + XB_W'($signed(x_mul_r));
+    end else begin
+      if (op_mul_r == OP_CHAN) begin
+        m2_r <= m2_r + M2_W'(prod_r[0][SQ_W-1:0]);
+        a2_r <= a2_r + M2_W'(prod_r[1][SQ_W-1:0]);
+      end
+
+      // PB and XB take no product, so they are summed as their operands are selected
+      if (op_sel == OP_CHAN) begin
+        pb_r <= pb_r + PB_W'(s2_sel);
+        xb_r <= xb_r + XB_W'($signed(x_sel));
+      end
     end
     case (op_mul_r)
       OP_SCALE: begin

@@ -30,19 +30,25 @@ module tic_qual_sub
   // one bit more, because -(-4096) does not fit the width of a single sample
   localparam int WORD_ALT_W = WORD_SUM_W + 1;
   localparam int GROUP_W = S_W + 2;
+  localparam int NEG_W = LANE_W + 1;
   localparam int L_W = S_W + LANE_W + SUB_WORDS_LOG2;
   localparam int SQ_W = 2 * SUM_W;
-  localparam int PART_W = SQ_W + 2;
+  localparam int HALF = NUM_CH / 2;
+  localparam int PART_W = SQ_W + CH_W - 1;
   localparam int MS_W = SQ_W + CH_W;
   localparam int LSQ_W = 2 * L_W;
   localparam int LSQ_HALF_W = L_W;
   localparam int TH_PROD_W = TH_W + LSQ_HALF_W;
   localparam int BOUND_W = TH_W + LSQ_W;
-  localparam int CMP_W = ((MS_W + CH_W + 15 > BOUND_W) ? MS_W + CH_W + 15 : BOUND_W) + 1;
-  localparam int PARTS = (NUM_CH + 3) / 4;
+  localparam int BOUND_SHIFT = CH_W + 15;
+  localparam int BOUND_Q_W = BOUND_W - BOUND_SHIFT;
+  localparam int CMP_W = ((MS_W > BOUND_Q_W) ? MS_W : BOUND_Q_W) + 1;
 
   typedef logic signed [S_W-1:0] s_t;
 
+  if (NUM_CH % 2 != 0) begin : g_bad_num_ch
+    $error("NUM_CH must be even, the squares are taken in two halves");
+  end
 
   // sign of a sample in the alternating sum, by its parity within its channel
   function automatic logic alt_positive(input int lane, input logic odd_word);
@@ -52,21 +58,35 @@ module tic_qual_sub
     return ((lane >> CH_W) & 1) == 0;
   endfunction
 
+  // squarer that forms each cross product once, which a multiplier of x by itself does not
+  // m is |x| less one for a negative x, and (m + 1)^2 = m^2 + 2m + 1
+  function automatic logic [SQ_W-1:0] square(input logic signed [SUM_W-1:0] x);
+    logic             negative;
+    logic [SUM_W-2:0] m;
+    logic [ SQ_W-1:0] sq;
+    negative = x[SUM_W-1];
+    m        = x[SUM_W-2:0] ^ {(SUM_W - 1) {negative}};
+    sq       = SQ_W'({m, 1'b1}) & {SQ_W{negative}};
+
+    // row i holds m_i at 2i and m_i m_j at i + j + 1 for every j > i
+    for (int i = 0; i < SUM_W - 1; i++) begin
+      logic [SQ_W-1:0] row;
+      row = ((SQ_W'(m) >> (i + 1)) << (2 * i + 2)) | (SQ_W'(1) << (2 * i));
+      sq  = sq + (row & {SQ_W{m[i]}});
+    end
+    return sq;
+  endfunction
+
   // round, invalid words add nothing
-  s_t               s_r          [LANES];
-  logic             first_s_r;
-  logic             last_s_r;
-  logic             blk_last_s_r;
-  logic [ TH_W-1:0] th_s_r;
-  logic [POW_W-1:0] pow_s_r;
-  logic             odd_word_s_r;
+  s_t   s_r          [LANES];
+  logic first_s_r;
+  logic last_s_r;
+  logic odd_word_s_r;
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       s_r[l] <= i_valid ? round_to_s(i_data[l]) : '0;
     end
-    th_s_r  <= i_tone_th;
-    pow_s_r <= i_pow_min;
   end
 
   // word parity within the sub-block, which is the sample parity of a channel at NUM_CH 16
@@ -82,15 +102,14 @@ module tic_qual_sub
   logic signed [WORD_SUM_W-1:0] word_s_r     [NUM_CH];
   logic signed [WORD_ALT_W-1:0] word_a_r     [NUM_CH];
   logic        [   GROUP_W-1:0] group_r      [GROUPS];
+  logic        [     NEG_W-1:0] negative_r;
   logic                         first_w_r;
   logic                         last_w_r;
-  logic                         blk_last_w_r;
-  logic        [      TH_W-1:0] th_w_r;
-  logic        [     POW_W-1:0] pow_w_r;
 
   logic signed [WORD_SUM_W-1:0] word_s_nxt   [NUM_CH];
   logic signed [WORD_ALT_W-1:0] word_a_nxt   [NUM_CH];
   logic        [   GROUP_W-1:0] group_nxt    [GROUPS];
+  logic        [     NEG_W-1:0] negative_nxt;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -105,37 +124,40 @@ module tic_qual_sub
         end
       end
     end
+
+    // a negative sample adds its ones' complement here and its missing one in the count
+    negative_nxt = '0;
     for (int g = 0; g < GROUPS; g++) begin
       group_nxt[g] = '0;
       for (int i = 0; i < 4; i++) begin
-        logic [S_W-1:0] mag;
-        mag          = s_r[4*g+i][S_W-1] ? S_W'(-s_r[4*g+i]) : S_W'(s_r[4*g+i]);
-        group_nxt[g] = group_nxt[g] + GROUP_W'(mag);
+        logic sign;
+        sign         = s_r[4*g+i][S_W-1];
+        group_nxt[g] = group_nxt[g] + GROUP_W'(s_r[4*g+i] ^ {S_W{sign}});
+        negative_nxt = negative_nxt + NEG_W'(sign);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    word_s_r <= word_s_nxt;
-    word_a_r <= word_a_nxt;
-    group_r  <= group_nxt;
-    th_w_r   <= th_s_r;
-    pow_w_r  <= pow_s_r;
+    word_s_r   <= word_s_nxt;
+    word_a_r   <= word_a_nxt;
+    group_r    <= group_nxt;
+    negative_r <= negative_nxt;
   end
 
   // accumulate, the sums are whole in the cycle after the last word
-  logic signed [SUM_W-1:0] acc_s_r        [NUM_CH];
-  logic signed [SUM_W-1:0] acc_a_r        [NUM_CH];
+  logic signed [SUM_W-1:0] acc_s_r       [NUM_CH];
+  logic signed [SUM_W-1:0] acc_a_r       [NUM_CH];
   logic        [  L_W-1:0] acc_l_r;
-  logic        [ TH_W-1:0] th_acc_r;
-  logic        [POW_W-1:0] pow_acc_r;
   logic                    done_r;
-  logic                    blk_last_acc_r;
+  logic                    second_r;
+  logic                    part_valid_r;
+  logic                    total_valid_r;
 
   logic        [  L_W-1:0] group_sum;
 
   always_comb begin
-    group_sum = '0;
+    group_sum = L_W'(negative_r);
     for (int g = 0; g < GROUPS; g++) begin
       group_sum = group_sum + L_W'(group_r[g]);
     end
@@ -146,140 +168,134 @@ module tic_qual_sub
       acc_s_r[c] <= (first_w_r ? '0 : acc_s_r[c]) + SUM_W'(word_s_r[c]);
       acc_a_r[c] <= (first_w_r ? '0 : acc_a_r[c]) + SUM_W'(word_a_r[c]);
     end
-    acc_l_r   <= (first_w_r ? '0 : acc_l_r) + group_sum;
-    th_acc_r  <= th_w_r;
-    pow_acc_r <= pow_w_r;
+    acc_l_r <= (first_w_r ? '0 : acc_l_r) + group_sum;
   end
 
-  // squares
-  logic [ SQ_W-1:0] sq_s_r        [NUM_CH];
-  logic [ SQ_W-1:0] sq_a_r        [NUM_CH];
-  logic [LSQ_W-1:0] lsq_r;
-  logic [ TH_W-1:0] th_sq_r;
-  logic [POW_W-1:0] pow_sq_r;
-  logic             sq_valid_r;
-  logic             blk_last_sq_r;
+  // held for the sub-block, the word inputs move on before the tests use them
+  logic [ TH_W-1:0] th_r;
+  logic [POW_W-1:0] pow_r;
+  logic             blk_last_r;
 
   always_ff @(posedge i_clk) begin
-    if (done_r) begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        sq_s_r[c] <= SQ_W'(acc_s_r[c] * acc_s_r[c]);
-        sq_a_r[c] <= SQ_W'(acc_a_r[c] * acc_a_r[c]);
-      end
-      lsq_r <= LSQ_W'(acc_l_r) * LSQ_W'(acc_l_r);
-      th_sq_r <= th_acc_r;
-      pow_sq_r <= pow_acc_r;
+    if (i_sub_last) begin
+      th_r  <= i_tone_th;
+      pow_r <= i_pow_min;
     end
   end
 
-  // partial sums of squares and the threshold product in two halves
-  logic [   PART_W-1:0] part_s_r        [PARTS];
-  logic [   PART_W-1:0] part_a_r        [PARTS];
-  logic [TH_PROD_W-1:0] th_low_r;
-  logic [TH_PROD_W-1:0] th_high_r;
-  logic                 loud_part_r;
-  logic                 part_valid_r;
-  logic                 blk_last_part_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_last_r <= 1'b0;
+    end else if (i_sub_last) begin
+      blk_last_r <= i_blk_last;
+    end
+  end
 
-  logic [   PART_W-1:0] part_s_nxt      [PARTS];
-  logic [   PART_W-1:0] part_a_nxt      [PARTS];
+  // squares in two passes, the lower half of the channels first
+  // the upper half is held for one cycle, because the accumulators restart under it
+  logic signed [SUM_W-1:0] hold_s_r[HALF];
+  logic signed [SUM_W-1:0] hold_a_r[HALF];
+  logic        [ SQ_W-1:0] sq_s_r  [HALF];
+  logic        [ SQ_W-1:0] sq_a_r  [HALF];
+
+  logic signed [SUM_W-1:0] pass_s  [HALF];
+  logic signed [SUM_W-1:0] pass_a  [HALF];
 
   always_comb begin
-    for (int p = 0; p < PARTS; p++) begin
-      part_s_nxt[p] = '0;
-      part_a_nxt[p] = '0;
-      for (int i = 0; i < 4; i++) begin
-        if (4 * p + i < NUM_CH) begin
-          part_s_nxt[p] = part_s_nxt[p] + PART_W'(sq_s_r[4*p+i]);
-          part_a_nxt[p] = part_a_nxt[p] + PART_W'(sq_a_r[4*p+i]);
-        end
-      end
+    for (int i = 0; i < HALF; i++) begin
+      pass_s[i] = done_r ? acc_s_r[i] : hold_s_r[i];
+      pass_a[i] = done_r ? acc_a_r[i] : hold_a_r[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < HALF; i++) begin
+      sq_s_r[i]   <= square(pass_s[i]);
+      sq_a_r[i]   <= square(pass_a[i]);
+      hold_s_r[i] <= acc_s_r[HALF+i];
+      hold_a_r[i] <= acc_a_r[HALF+i];
+    end
+  end
+
+  // sums of squares, the first pass in the cycle after it
+  logic [PART_W-1:0] part_s_r;
+  logic [PART_W-1:0] part_a_r;
+  logic [  MS_W-1:0] ms_r;
+  logic [  MS_W-1:0] as_r;
+
+  logic [PART_W-1:0] part_s_nxt;
+  logic [PART_W-1:0] part_a_nxt;
+
+  always_comb begin
+    part_s_nxt = '0;
+    part_a_nxt = '0;
+    for (int i = 0; i < HALF; i++) begin
+      part_s_nxt = part_s_nxt + PART_W'(sq_s_r[i]);
+      part_a_nxt = part_a_nxt + PART_W'(sq_a_r[i]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     part_s_r <= part_s_nxt;
     part_a_r <= part_a_nxt;
-    loud_part_r <= lsq_r >= (LSQ_W'(pow_sq_r) << (2 * (LANE_W + SUB_WORDS_LOG2)));
-    th_low_r <= TH_PROD_W'(th_sq_r) * TH_PROD_W'(lsq_r[LSQ_HALF_W-1:0]);
-    th_high_r <= TH_PROD_W'(th_sq_r) * TH_PROD_W'(lsq_r[LSQ_W-1:LSQ_HALF_W]);
+    ms_r     <= MS_W'(part_s_r) + MS_W'(part_s_nxt);
+    as_r     <= MS_W'(part_a_r) + MS_W'(part_a_nxt);
   end
 
-  // totals
-  logic [   MS_W-1:0] ms_r;
-  logic [   MS_W-1:0] as_r;
-  logic [BOUND_W-1:0] bound_r;
-  logic               loud_r;
-  logic               total_valid_r;
-  logic               blk_last_total_r;
+  // L^2 first, then TONE_TH times each half of it, the low half on the same multiplier
+  logic [      L_W-1:0] wide_a;
+  logic [      L_W-1:0] wide_b;
+  logic [    LSQ_W-1:0] wide_r;
+  logic [TH_PROD_W-1:0] th_high_r;
+  logic [BOUND_Q_W-1:0] bound_r;
+  logic                 loud_part_r;
+  logic                 loud_r;
 
-  logic [   MS_W-1:0] ms_nxt;
-  logic [   MS_W-1:0] as_nxt;
-
-  always_comb begin
-    ms_nxt = '0;
-    as_nxt = '0;
-    for (int p = 0; p < PARTS; p++) begin
-      ms_nxt = ms_nxt + MS_W'(part_s_r[p]);
-      as_nxt = as_nxt + MS_W'(part_a_r[p]);
-    end
-  end
+  assign wide_a = done_r ? acc_l_r : L_W'(th_r);
+  assign wide_b = done_r ? acc_l_r : wide_r[LSQ_HALF_W-1:0];
 
   always_ff @(posedge i_clk) begin
-    ms_r    <= ms_nxt;
-    as_r    <= as_nxt;
-    bound_r <= (BOUND_W'(th_high_r) << LSQ_HALF_W) + BOUND_W'(th_low_r);
-    loud_r  <= loud_part_r;
+    wide_r <= LSQ_W'(wide_a) * LSQ_W'(wide_b);
+    th_high_r <= TH_PROD_W'(th_r) * TH_PROD_W'(wide_r[LSQ_W-1:LSQ_HALF_W]);
+    loud_part_r <= wide_r >= (LSQ_W'(pow_r) << (2 * (LANE_W + SUB_WORDS_LOG2)));
+    bound_r <= BOUND_Q_W'(((BOUND_W'(th_high_r) << LSQ_HALF_W) + BOUND_W'(wide_r)) >> BOUND_SHIFT);
+    loud_r <= loud_part_r;
   end
 
   // control beside the sums
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      first_s_r        <= 1'b0;
-      last_s_r         <= 1'b0;
-      blk_last_s_r     <= 1'b0;
-      first_w_r        <= 1'b0;
-      last_w_r         <= 1'b0;
-      blk_last_w_r     <= 1'b0;
-      done_r           <= 1'b0;
-      blk_last_acc_r   <= 1'b0;
-      sq_valid_r       <= 1'b0;
-      blk_last_sq_r    <= 1'b0;
-      part_valid_r     <= 1'b0;
-      blk_last_part_r  <= 1'b0;
-      total_valid_r    <= 1'b0;
-      blk_last_total_r <= 1'b0;
+      first_s_r     <= 1'b0;
+      last_s_r      <= 1'b0;
+      first_w_r     <= 1'b0;
+      last_w_r      <= 1'b0;
+      done_r        <= 1'b0;
+      second_r      <= 1'b0;
+      part_valid_r  <= 1'b0;
+      total_valid_r <= 1'b0;
     end else begin
-      first_s_r        <= i_sub_first;
-      last_s_r         <= i_sub_last;
-      blk_last_s_r     <= i_blk_last;
-      first_w_r        <= first_s_r;
-      last_w_r         <= last_s_r;
-      blk_last_w_r     <= blk_last_s_r;
-      done_r           <= last_w_r;
-      blk_last_acc_r   <= blk_last_w_r;
-      sq_valid_r       <= done_r;
-      blk_last_sq_r    <= blk_last_acc_r;
-      part_valid_r     <= sq_valid_r;
-      blk_last_part_r  <= blk_last_sq_r;
-      total_valid_r    <= part_valid_r;
-      blk_last_total_r <= blk_last_part_r;
+      first_s_r     <= i_sub_first;
+      last_s_r      <= i_sub_last;
+      first_w_r     <= first_s_r;
+      last_w_r      <= last_s_r;
+      done_r        <= last_w_r;
+      second_r      <= done_r;
+      part_valid_r  <= second_r;
+      total_valid_r <= part_valid_r;
     end
   end
 
   // verdict and the gate of the last three sub-blocks
+  // NUM_CH * MS * 2^15 > TONE_TH * L^2 is tested as MS > floor(TONE_TH * L^2 / 2^(CH_W + 15)),
+  // which is exact for an integer MS
   logic [BR_W-1:0] reasons;
   logic [     2:0] trip_hist_r;
   logic [BR_W-1:0] sub_or_r;
 
   always_comb begin
-    logic [CMP_W-1:0] ms_scaled;
-    logic [CMP_W-1:0] as_scaled;
-    ms_scaled            = (CMP_W'(ms_r) << CH_W) << 15;
-    as_scaled            = (CMP_W'(as_r) << CH_W) << 15;
     reasons              = '0;
-    reasons[BR_TONE_DC]  = loud_r && ms_scaled > CMP_W'(bound_r);
-    reasons[BR_TONE_ALT] = loud_r && as_scaled > CMP_W'(bound_r);
+    reasons[BR_TONE_DC]  = loud_r && CMP_W'(ms_r) > CMP_W'(bound_r);
+    reasons[BR_TONE_ALT] = loud_r && CMP_W'(as_r) > CMP_W'(bound_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -292,7 +308,7 @@ module tic_qual_sub
       o_verdict_valid <= total_valid_r;
       if (total_valid_r) begin
         trip_hist_r <= {trip_hist_r[1:0], |reasons};
-        if (blk_last_total_r) begin
+        if (blk_last_r) begin
           sub_or_r      <= '0;
           o_blk_reasons <= sub_or_r | reasons;
         end else begin
@@ -305,7 +321,8 @@ module tic_qual_sub
   assign o_gate = |trip_hist_r;
 
 `ifndef SYNTHESIS
-  localparam logic [CMP_W-1:0] SCALED_MAX = CMP_W'(1) << (2 * (L_W - 1));
+  localparam int RANGE_W = MS_W + CH_W + 1;
+  localparam logic [RANGE_W-1:0] SCALED_MAX = RANGE_W'(1) << (2 * (L_W - 1));
 
   // one verdict per sub-block, seven cycles after its last word
   a_verdict_per_sub_block :
@@ -314,11 +331,46 @@ module tic_qual_sub
   a_sub_first_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) last_s_r |-> i_sub_first);
 
+  // the second pass and the held thresholds need the next sub-block to be whole
+  a_sub_block_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sub_last |=> !i_sub_last [* 7]);
+
+  // shared squarers and multipliers against a plain square per sum, taken when the sums are whole
+  logic [MS_W-1:0]           ms_check;
+  logic [MS_W-1:0]           as_check;
+  logic [     2:0][MS_W-1:0] ms_check_r;
+  logic [     2:0][MS_W-1:0] as_check_r;
+  logic [     2:0][ L_W-1:0] l_check_r;
+
+  always_comb begin
+    ms_check = '0;
+    as_check = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      ms_check = ms_check + MS_W'(acc_s_r[c] * acc_s_r[c]);
+      as_check = as_check + MS_W'(acc_a_r[c] * acc_a_r[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ms_check_r <= {ms_check_r[1:0], ms_check};
+    as_check_r <= {as_check_r[1:0], as_check};
+    l_check_r  <= {l_check_r[1:0], acc_l_r};
+  end
+
+  a_shared_squares :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    total_valid_r |-> ms_r == ms_check_r[2] && as_r == as_check_r[2]);
+
+  a_shared_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    total_valid_r |-> 64'(bound_r)
+                   == (64'(th_r) * 64'(l_check_r[2]) * 64'(l_check_r[2])) >> BOUND_SHIFT);
+
   // products and totals are never cut
   a_totals_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    total_valid_r |-> (CMP_W'(ms_r) << CH_W) <= SCALED_MAX
-                   && (CMP_W'(as_r) << CH_W) <= SCALED_MAX);
+    total_valid_r |-> (RANGE_W'(ms_r) << CH_W) <= SCALED_MAX
+                   && (RANGE_W'(as_r) << CH_W) <= SCALED_MAX);
 `endif
 
 endmodule
