@@ -66,6 +66,19 @@ void run_to_window_start(Tb& tb, const DpModel& m) {
   tb.step(m.cycles_to_window_start());
 }
 
+CoefSet start_tracking(Tb& tb, const DpModel& m, int32_t skew_mag) {
+  tb.set_source([&tb](uint64_t) {
+    return random_source_word(tb, 1.0, 0.0, tb.sample_min() / 2, tb.sample_max() / 2);
+  });
+  tb.reset(2);
+  const CoefSet set = random_set(tb, 300, 1000, skew_mag);
+  write_foreground(tb, set);
+  request_apply(tb);
+  run_to_window_start(tb, m);
+  set_mode(tb, TIC_MODE_TRACKING);
+  return set;
+}
+
 uint64_t next_window_start(Tb& tb, const DpModel& m, uint64_t min_ahead) {
   uint64_t t = tb.cycle() + m.cycles_to_window_start();
   while (t < tb.cycle() + min_ahead) t += tb.window_cycles(static_cast<int>(m.win_log2_reg()));

@@ -26,6 +26,10 @@ CoefSet full_range_set(Tb& tb);
 // active bank read back through ACT_*
 CoefSet read_active(Tb& tb);
 
+// half-scale random traffic and reset, a random set applied at the next window
+// start, then tracking; returns the set
+CoefSet start_tracking(Tb& tb, const DpModel& m, int32_t skew_mag);
+
 // steps until the cycle about to be driven is a window start
 void run_to_window_start(Tb& tb, const DpModel& m);
 // first window start at least min_ahead cycles from now, assuming WINDOW is

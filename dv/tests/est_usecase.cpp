@@ -44,6 +44,13 @@ double tone_amplitude(int data_w) {
   return std::min(std::pow(10.0, kToneDbfs / 20.0), headroom);
 }
 
+double random_mismatch_tone(Tb& tb, AdcModel& adc) {
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  const double f0 = random_tone(tb);
+  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  return f0;
+}
+
 void cold_start(Tb& tb) {
   tb.reset(4);
   write_loop_cfg(tb, spec_loop_cfg(tb.data_w()));
@@ -79,6 +86,25 @@ void set_pulsed(Tb& tb, const AdcModel& adc, AdcModel& quiet, AdcSource& src) {
 void run_words(Tb& tb, uint64_t words) {
   const uint64_t target = tb.cycle() + words;
   if (tb.cycle() < target) tb.step(target - tb.cycle());
+}
+
+void to_fraction(Tb& tb, EstEnv& env, double fraction) {
+  const uint64_t at = static_cast<uint64_t>(fraction * static_cast<double>(env.head.length()));
+  tb.step();
+  while (env.head.count() != at) tb.step();
+}
+
+uint32_t check_verdict(Tb& tb, EstEnv& env, const std::string& label, WindowVerdict* v) {
+  *v = env.verdicts.front();
+  env.verdicts.pop_front();
+  tb.step(2);
+  const uint32_t status = est_read(tb, TIC_REG_STATUS);
+  TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v->blk_reasons &&
+                ((status & TIC_STATUS_ELIGIBLE) != 0) == v->eligible,
+            "%s, window %llu: STATUS 0x%08x, model block reasons 0x%02x eligible %d",
+            label.c_str(), static_cast<unsigned long long>(v->window), status, v->blk_reasons,
+            v->eligible);
+  return status;
 }
 
 SpurResult spur_now(Tb& tb, double f0, const std::string& name) {
@@ -124,6 +150,13 @@ void widen(Moves& m, const Moves& n) {
   m.off = std::max(m.off, n.off);
   m.gain = std::max(m.gain, n.gain);
   m.skew = std::max(m.skew, n.skew);
+}
+
+Moves largest_move(EstEnv& env, const CoefBank& before, size_t from, int num_ch) {
+  Moves m;
+  for (size_t i = from; i < env.swaps.size(); ++i)
+    widen(m, moves(env.swaps[i].active, before, num_ch));
+  return m;
 }
 
 }  // namespace tic

@@ -31,6 +31,9 @@ double random_tone(Tb& tb);
 // amplitude of a -1 dBFS tone, lowered where the offsets and gains would clip
 double tone_amplitude(int data_w);
 
+// the requirement's random mismatches and one random tone; returns its frequency
+double random_mismatch_tone(Tb& tb, AdcModel& adc);
+
 // reset, loop settings and tracking with every loop enabled
 void cold_start(Tb& tb);
 
@@ -43,6 +46,13 @@ void set_pulsed(Tb& tb, const AdcModel& adc, AdcModel& quiet, AdcSource& src);
 
 // runs the given number of word cycles
 void run_words(Tb& tb, uint64_t words);
+
+// steps until the head is at the given fraction of its window
+void to_fraction(Tb& tb, EstEnv& env, double fraction);
+
+// pops the oldest model verdict and checks it against STATUS two cycles later;
+// returns STATUS
+uint32_t check_verdict(Tb& tb, EstEnv& env, const std::string& label, WindowVerdict* v);
 
 // captures one FFT block and measures its spurs
 SpurResult spur_now(Tb& tb, double f0, const std::string& name);
@@ -58,6 +68,8 @@ struct Moves {
 };
 Moves moves(const CoefBank& a, const CoefBank& b, int num_ch);
 void widen(Moves& m, const Moves& n);
+// of every bank swapped in from swap number from on
+Moves largest_move(EstEnv& env, const CoefBank& before, size_t from, int num_ch);
 
 }  // namespace tic
 

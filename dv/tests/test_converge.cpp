@@ -22,17 +22,23 @@ int64_t first_converged(const EstEnv& env) {
   return -1;
 }
 
-// cold start, tracking for the budget, then one FFT block that ends at the budget
-Outcome converge(Tb& tb, EstEnv& env, double f0, const std::string& name,
-                 uint64_t budget = kConvergeWords) {
+// spurs of one FFT block from now, then the active bank against the model
+Outcome measure(Tb& tb, EstEnv& env, double f0, const std::string& name) {
   Outcome o;
-  cold_start(tb);
-  const uint64_t start = tb.cycle();
-  run_words(tb, budget - kFftWords - (tb.cycle() - start));
   o.spur = spur_now(tb, f0, name);
   o.converged_window = first_converged(env);
   o.windows = env.runs.empty() ? 0 : env.runs.back().window + 1;
   check_active(tb, env, name.c_str());
+  return o;
+}
+
+// cold start, tracking for the budget, then one FFT block that ends at the budget
+Outcome converge(Tb& tb, EstEnv& env, double f0, const std::string& name,
+                 uint64_t budget = kConvergeWords) {
+  cold_start(tb);
+  const uint64_t start = tb.cycle();
+  run_words(tb, budget - kFftWords - (tb.cycle() - start));
+  const Outcome o = measure(tb, env, f0, name);
   const uint32_t status = est_read(tb, TIC_REG_STATUS);
   TIC_CHECK(((status & TIC_STATUS_CONVERGED) != 0) == env.loop.converged(),
             "%s: CONVERGED %d, model %d", name.c_str(), (status & TIC_STATUS_CONVERGED) != 0,
@@ -80,6 +86,41 @@ void probe_band(Tb& tb, AdcModel& adc, const char* name, bool enforce) {
   figure("%s worst_probe_dbfs=%.2f enforced=%d", name, worst, enforce);
 }
 
+// broadband noise from a cold start, optionally with the step schedule, then
+// probe tones across the band
+void noise_cold(Tb& tb, const char* name, bool schedule) {
+  tb.set_cycle_limit(kConvergeWords + 400000);
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  adc.add_noise_band(0.02, 0.40, 0.25, 200);
+  AdcSource src(tb, adc);
+  cold_start(tb);
+  const uint64_t start = tb.cycle();
+  if (schedule) {
+    const uint64_t window_words = (uint64_t{1} << 12) * tb.num_ch() / kLanes;
+    const struct {
+      uint64_t window;
+      unsigned step;
+    } steps[] = {{96, 6}, {224, 8}};
+    LoopCfg cfg = spec_loop_cfg(tb.data_w());
+    for (const auto& s : steps) {
+      run_words(tb, s.window * window_words - (tb.cycle() - start));
+      cfg.ko = s.step;
+      cfg.kg = s.step;
+      cfg.ks = s.step;
+      write_loop_cfg(tb, cfg);
+    }
+  }
+  run_words(tb, kConvergeWords - (tb.cycle() - start));
+  check_active(tb, env, name);
+  if (schedule) TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", name, env.errors);
+  figure("%s num_ch=%d data_w=%d converged_window=%lld", name, tb.num_ch(), tb.data_w(),
+         static_cast<long long>(first_converged(env)));
+  // self-noise of the skew estimate on broadband noise keeps the scheduled run above the target
+  probe_band(tb, adc, name, !schedule);
+}
+
 }  // namespace
 
 // use case 2 at the default build: random mismatches, one tone, 2^24 samples
@@ -122,69 +163,22 @@ TIC_TEST(converge_drop, TIC_PERF) {
   tb.set_cycle_limit(2 * kConvergeWords);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  const double f0 = random_mismatch_tone(tb, adc);
   AdcSource src(tb, adc);
   src.drop_every = 10;
-  const double f0 = random_tone(tb);
-  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
   cold_start(tb);
   run_words(tb, kConvergeWords - kFftWords);
   src.drop_every = 0;
   tb.step(16);
-  Outcome o;
-  o.spur = spur_now(tb, f0, "converge_drop");
-  o.converged_window = first_converged(env);
-  o.windows = env.runs.empty() ? 0 : env.runs.back().window + 1;
-  check_active(tb, env, "converge_drop");
-  report(tb, "converge_drop", f0, o, kSpurTarget);
+  report(tb, "converge_drop", f0, measure(tb, env, f0, "converge_drop"), kSpurTarget);
 }
 
 // noise at a quarter of full scale with the largest offsets (run at DATA_W 10)
-TIC_TEST(converge_noise_cold, TIC_PERF) {
-  tb.set_cycle_limit(kConvergeWords + 400000);
-  EstEnv env(tb);
-  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
-  adc.add_noise_band(0.02, 0.40, 0.25, 200);
-  AdcSource src(tb, adc);
-  cold_start(tb);
-  run_words(tb, kConvergeWords);
-  check_active(tb, env, "converge_noise_cold");
-  figure("converge_noise_cold num_ch=%d data_w=%d converged_window=%lld", tb.num_ch(),
-         tb.data_w(), static_cast<long long>(first_converged(env)));
-  probe_band(tb, adc, "converge_noise_cold", true);
-}
+TIC_TEST(converge_noise_cold, TIC_PERF) { noise_cold(tb, "converge_noise_cold", false); }
 
 // the same start with firmware lowering every step to 2^-6 after 96 windows and 2^-8 after 224
 TIC_TEST(converge_noise_cold_sched, TIC_PERF) {
-  tb.set_cycle_limit(kConvergeWords + 400000);
-  EstEnv env(tb);
-  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
-  adc.add_noise_band(0.02, 0.40, 0.25, 200);
-  AdcSource src(tb, adc);
-  cold_start(tb);
-  const uint64_t start = tb.cycle();
-  const uint64_t window_words = (uint64_t{1} << 12) * tb.num_ch() / kLanes;
-  const struct {
-    uint64_t window;
-    unsigned step;
-  } schedule[] = {{96, 6}, {224, 8}};
-  LoopCfg cfg = spec_loop_cfg(tb.data_w());
-  for (const auto& s : schedule) {
-    run_words(tb, s.window * window_words - (tb.cycle() - start));
-    cfg.ko = s.step;
-    cfg.kg = s.step;
-    cfg.ks = s.step;
-    write_loop_cfg(tb, cfg);
-  }
-  run_words(tb, kConvergeWords - (tb.cycle() - start));
-  check_active(tb, env, "converge_noise_cold_sched");
-  TIC_CHECK(env.errors == 0, "converge_noise_cold_sched: %u observer checks failed", env.errors);
-  figure("converge_noise_cold_sched num_ch=%d data_w=%d converged_window=%lld", tb.num_ch(),
-         tb.data_w(), static_cast<long long>(first_converged(env)));
-  // self-noise of the skew estimate on broadband noise keeps this above the target
-  probe_band(tb, adc, "converge_noise_cold_sched", false);
+  noise_cold(tb, "converge_noise_cold_sched", true);
 }
 
 // band-limited noise of four widths: converge, freeze, probe across the band
@@ -222,10 +216,8 @@ TIC_TEST(converge_pulsed, TIC_PERF) {
   tb.set_cycle_limit(3 * kConvergeWords);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  const double f0 = random_mismatch_tone(tb, adc);
   AdcSource src(tb, adc);
-  const double f0 = random_tone(tb);
-  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
   AdcModel quiet(tb.num_ch(), tb.data_w(), tb.seed() + 1);
   set_pulsed(tb, adc, quiet, src);
   cold_start(tb);
@@ -233,12 +225,7 @@ TIC_TEST(converge_pulsed, TIC_PERF) {
   src.override_word = nullptr;
   write_ctrl(tb, TIC_MODE_FROZEN, 7);
   tb.step(64);
-  Outcome o;
-  o.spur = spur_now(tb, f0, "converge_pulsed");
-  o.converged_window = first_converged(env);
-  o.windows = env.runs.empty() ? 0 : env.runs.back().window + 1;
-  check_active(tb, env, "converge_pulsed");
-  report(tb, "converge_pulsed", f0, o, kSpurTarget);
+  report(tb, "converge_pulsed", f0, measure(tb, env, f0, "converge_pulsed"), kSpurTarget);
 }
 
 // the converter's own bandwidth spread stays under -85 dBFS with every other mismatch zero

@@ -332,15 +332,8 @@ TIC_TEST(model_arith_selfcheck, TIC_ALL) {
 TIC_TEST(frozen_after_tracking, TIC_ALL) {
   tb.set_cycle_limit(40 * tb.window_cycles(12));
   Scoreboard sb(tb);
-  tb.set_source([&tb](uint64_t) {
-    return random_source_word(tb, 1.0, 0.0, tb.sample_min() / 2, tb.sample_max() / 2);
-  });
-  tb.reset(2);
   const DpModel& m = sb.model();
-  write_foreground(tb, random_set(tb, 300, 1000, 200));
-  request_apply(tb);
-  run_to_window_start(tb, m);
-  set_mode(tb, TIC_MODE_TRACKING);
+  start_tracking(tb, m, 200);
 
   bool caught = false;
   uint32_t epoch = 0;
@@ -415,16 +408,8 @@ TIC_TEST(osat_per_channel, TIC_ALL) {
 TIC_TEST(tracking_matches_act, TIC_ALL) {
   tb.set_cycle_limit(40 * tb.window_cycles(12));
   Scoreboard sb(tb);
-  tb.set_source([&tb](uint64_t) {
-    return random_source_word(tb, 1.0, 0.0, tb.sample_min() / 2, tb.sample_max() / 2);
-  });
-  tb.reset(2);
   const DpModel& m = sb.model();
-  const CoefSet start = random_set(tb, 300, 1000, 100);
-  write_foreground(tb, start);
-  request_apply(tb);
-  run_to_window_start(tb, m);
-  set_mode(tb, TIC_MODE_TRACKING);
+  const CoefSet start = start_tracking(tb, m, 100);
 
   int synced = 0;
   int moved = 0;

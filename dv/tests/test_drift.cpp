@@ -15,9 +15,7 @@ TIC_TEST(drift, TIC_PERF) {
   tb.set_cycle_limit(kConvergeWords + drift_words + 400000);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
-  const double f0 = random_tone(tb);
-  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  const double f0 = random_mismatch_tone(tb, adc);
   AdcSource src(tb, adc);
   cold_start(tb);
   run_words(tb, kConvergeWords);

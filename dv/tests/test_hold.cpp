@@ -25,20 +25,6 @@ struct Blind {
   int kind;     // 0 tone, 1 silence, 2 overrange bursts, 3 overrange on one sub-ADC, 4 pulsed tone
 };
 
-// steps until the head is at the given fraction of its window
-void to_fraction(Tb& tb, EstEnv& env, double fraction) {
-  const uint64_t at = static_cast<uint64_t>(fraction * static_cast<double>(env.head.length()));
-  tb.step();
-  while (env.head.count() != at) tb.step();
-}
-
-Moves largest_move(EstEnv& env, const CoefBank& before, size_t from, int num_ch) {
-  Moves m;
-  for (size_t i = from; i < env.swaps.size(); ++i)
-    widen(m, moves(env.swaps[i].active, before, num_ch));
-  return m;
-}
-
 // one blind class: converged tone, blind input from 95% of a window to 5% of a
 // later one, then the tone again
 void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind& b, double f0) {
@@ -85,14 +71,8 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
   while (tb.cycle() < end) {
     tb.step();
     if (env.verdicts.empty()) continue;
-    const WindowVerdict v = env.verdicts.front();
-    env.verdicts.pop_front();
-    tb.step(2);
-    const uint32_t status = est_read(tb, TIC_REG_STATUS);
-    TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons &&
-                  ((status & TIC_STATUS_ELIGIBLE) != 0) == v.eligible,
-              "%s, window %llu: STATUS 0x%08x, model block reasons 0x%02x eligible %d", b.name,
-              static_cast<unsigned long long>(v.window), status, v.blk_reasons, v.eligible);
+    WindowVerdict v;
+    check_verdict(tb, env, b.name, &v);
     // the first verdict covers the window the blind input started in
     if (judged++ == 0) continue;
     if (v.blk_reasons & est::kBrOvr) ++ovr;
@@ -145,9 +125,7 @@ void hold(Tb& tb, const Blind* cases, int count, uint64_t warmup) {
   tb.set_cycle_limit(warmup + static_cast<uint64_t>(count) * (kConvergeWords + 100000));
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
-  const double f0 = random_tone(tb);
-  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  const double f0 = random_mismatch_tone(tb, adc);
   AdcSource src(tb, adc);
   cold_start(tb);
   run_words(tb, warmup);

@@ -72,6 +72,13 @@ void zero_stream(Tb& tb) {
   });
 }
 
+// zero stream, reset, then frozen mode with every loop enabled
+void start_frozen(Tb& tb) {
+  zero_stream(tb);
+  tb.reset(2);
+  reg_write(tb, TIC_REG_CTRL, TIC_MODE_FROZEN | kAllEnables);
+}
+
 // input cycles of the valid words whose lane 0 output differs from the valid
 // word before them
 class ChangeLog {
@@ -424,10 +431,8 @@ TIC_TEST(window_rewrite_24_12, TIC_PERF) {
 // a window of 24 keeps the next apply away for long (short form of 12 to 24)
 TIC_TEST(window_24_holds_apply, TIC_ALL) {
   Scoreboard sb(tb);
-  zero_stream(tb);
   ChangeLog changes(tb);
-  tb.reset(2);
-  reg_write(tb, TIC_REG_CTRL, TIC_MODE_FROZEN | kAllEnables);
+  start_frozen(tb);
   reg_write(tb, TIC_REG_WINDOW, 24);
   tb.run_until(2 + tb.window_cycles(12) + 5);
   write_foreground(tb, offset_set(tb.num_ch(), 700));
@@ -442,11 +447,9 @@ TIC_TEST(window_24_holds_apply, TIC_ALL) {
 // APPLY written in the cycle of a window start waits for the next one
 TIC_TEST(apply_at_window_start, TIC_ALL) {
   Scoreboard sb(tb);
-  zero_stream(tb);
   ChangeLog changes(tb);
-  tb.reset(2);
+  start_frozen(tb);
   const DpModel& m = sb.model();
-  reg_write(tb, TIC_REG_CTRL, TIC_MODE_FROZEN | kAllEnables);
   write_foreground(tb, offset_set(tb.num_ch(), -3000));
   const uint64_t from = tb.cycle();
   const uint64_t ws = next_window_start(tb, m, 2);
@@ -465,10 +468,8 @@ TIC_TEST(apply_at_window_start, TIC_ALL) {
 // APPLY written again while pending is still one apply
 TIC_TEST(apply_twice, TIC_ALL) {
   Scoreboard sb(tb);
-  zero_stream(tb);
-  tb.reset(2);
+  start_frozen(tb);
   const DpModel& m = sb.model();
-  reg_write(tb, TIC_REG_CTRL, TIC_MODE_FROZEN | kAllEnables);
   write_foreground(tb, offset_set(tb.num_ch(), 321));
   request_apply(tb);
   request_apply(tb, 3);
@@ -484,10 +485,8 @@ TIC_TEST(apply_twice, TIC_ALL) {
 // FG written in the cycle its apply takes effect: the swap takes the old value
 TIC_TEST(fg_write_at_swap, TIC_ALL) {
   Scoreboard sb(tb);
-  zero_stream(tb);
-  tb.reset(2);
+  start_frozen(tb);
   const DpModel& m = sb.model();
-  reg_write(tb, TIC_REG_CTRL, TIC_MODE_FROZEN | kAllEnables);
   write_foreground(tb, offset_set(tb.num_ch(), 1111));
   request_apply(tb);
   const uint64_t ws = next_window_start(tb, m, 2);
@@ -606,10 +605,8 @@ TIC_TEST(irq_w1c_under_events, TIC_ALL) {
 // the swap of that cycle; the swap is visible from the next cycle
 TIC_TEST(read_at_swap, TIC_ALL) {
   Scoreboard sb(tb);
-  zero_stream(tb);
-  tb.reset(2);
+  start_frozen(tb);
   const DpModel& m = sb.model();
-  reg_write(tb, TIC_REG_CTRL, TIC_MODE_FROZEN | kAllEnables);
   for (int d = -1; d <= 1; ++d) {
     write_foreground(tb, offset_set(tb.num_ch(), 100 * (d + 5)));
     request_apply(tb);
@@ -634,11 +631,9 @@ TIC_TEST(read_at_swap, TIC_ALL) {
 // WINDOW written in the cycle of a window start: that window keeps the old length
 TIC_TEST(window_write_at_window_start, TIC_ALL) {
   Scoreboard sb(tb);
-  zero_stream(tb);
   ChangeLog changes(tb);
-  tb.reset(2);
+  start_frozen(tb);
   const DpModel& m = sb.model();
-  reg_write(tb, TIC_REG_CTRL, TIC_MODE_FROZEN | kAllEnables);
   const uint64_t ws = next_window_start(tb, m, 2);
   tb.apb_write(TIC_REG_WINDOW, 13, 0xF, tb.write_idle_for(ws));
   TIC_CHECK(m.last_window_start() == ws, "write did not meet the window start");

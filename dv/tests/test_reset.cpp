@@ -333,15 +333,8 @@ TIC_TEST(reset_drops_events, TIC_ALL) {
 TIC_TEST(reset_discards_result, TIC_ALL) {
   tb.set_cycle_limit(40 * tb.window_cycles(12));
   Scoreboard sb(tb);
-  tb.set_source([&tb](uint64_t) {
-    return random_source_word(tb, 1.0, 0.0, tb.sample_min() / 2, tb.sample_max() / 2);
-  });
-  tb.reset(2);
   const DpModel& m = sb.model();
-  write_foreground(tb, random_set(tb, 300, 1000, 200));
-  request_apply(tb);
-  run_to_window_start(tb, m);
-  set_mode(tb, TIC_MODE_TRACKING);
+  start_tracking(tb, m, 200);
   bool caught = false;
   for (int i = 0; i < 2000 && !caught; ++i) {
     caught = (reg_read(tb, TIC_REG_STATUS) & TIC_STATUS_RESULT_PENDING) != 0;

@@ -39,13 +39,6 @@ uint64_t next_window(Tb& tb, EstEnv& env) {
   return tb.cycle();
 }
 
-// steps until the head is at the given fraction of its window
-void to_fraction(Tb& tb, EstEnv& env, double fraction) {
-  const uint64_t at = static_cast<uint64_t>(fraction * static_cast<double>(env.head.length()));
-  tb.step();
-  while (env.head.count() != at) tb.step();
-}
-
 // steps to a window start unless the cycle about to be driven is one
 uint64_t to_window_start(Tb& tb, EstEnv& env) {
   while (env.head.count() != 0) tb.step();
@@ -155,9 +148,7 @@ TIC_TEST(review_nyquist_side, TIC_PERF | TIC_CFG_DEFAULT) {
   tb.set_cycle_limit(kConvergeWords + 3 * (tone_windows + 6) * tb.window_cycles(12) + 400000);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
-  const double f0 = random_tone(tb);
-  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  const double f0 = random_mismatch_tone(tb, adc);
   adc.commit();
   AdcSource src(tb, adc);
   cold_start(tb);
@@ -177,6 +168,8 @@ TIC_TEST(review_nyquist_side, TIC_PERF | TIC_CFG_DEFAULT) {
     env.verdicts.clear();
 
     // every verdict while the tone is present, in STATUS and in the model
+    char label[32];
+    std::snprintf(label, sizeof label, "%.2f fs", f);
     int judged = 0;
     int nyq = 0;
     int eligible = 0;
@@ -185,15 +178,8 @@ TIC_TEST(review_nyquist_side, TIC_PERF | TIC_CFG_DEFAULT) {
       while (tb.cycle() < end) {
         tb.step();
         if (env.verdicts.empty()) continue;
-        const WindowVerdict v = env.verdicts.front();
-        env.verdicts.pop_front();
-        tb.step(2);
-        const uint32_t status = est_read(tb, TIC_REG_STATUS);
-        TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons &&
-                      ((status & TIC_STATUS_ELIGIBLE) != 0) == v.eligible,
-                  "%.2f fs, window %llu: STATUS 0x%08x, model block reasons 0x%02x eligible %d",
-                  f, static_cast<unsigned long long>(v.window), status, v.blk_reasons,
-                  v.eligible);
+        WindowVerdict v;
+        const uint32_t status = check_verdict(tb, env, label, &v);
         // the first verdict covers the window the tone started in
         if (judged++ == 0) continue;
         if (TIC_STATUS_BLK_REASONS(status) & TIC_BR_RHO_NYQ) ++nyq;
@@ -207,9 +193,7 @@ TIC_TEST(review_nyquist_side, TIC_PERF | TIC_CFG_DEFAULT) {
     for (int w = 0; w < 3; ++w) to_fraction(tb, env, 0.0);
     tb.step(64);
 
-    Moves m;
-    for (size_t i = from; i < env.swaps.size(); ++i)
-      widen(m, moves(env.swaps[i].active, before, nc));
+    const Moves m = largest_move(env, before, from, nc);
     check_active(tb, env, "review_nyquist_side");
     figure("review_nyquist_side num_ch=%d freq=%.3f judged=%d near_fs2=%d eligible=%d "
            "move_off=%lld move_gain=%lld move_skew=%lld",
@@ -647,9 +631,7 @@ TIC_TEST(review_conv_off_scale, TIC_PERF) {
   tb.set_cycle_limit(kConvergeWords + 400000);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
-  const double f0 = random_tone(tb);
-  adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  const double f0 = random_mismatch_tone(tb, adc);
   adc.commit();
   AdcSource src(tb, adc);
 

@@ -1,50 +1,12 @@
-SHELL := /bin/bash
-ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD_DIR ?= $(ROOT)/build/coef
-SEED ?= 1
-JOBS ?= 8
+UNIT := coef
 
 # NUM_CH of the three builds
 SETS := 8 4 16
 CASES_PER_SET := 11
 
 RTL := rtl/tic_pkg.sv rtl/tic_coef.sv
+VERILATOR_FLAGS := -Wno-UNUSEDPARAM
+PARAM_FLAGS = -GNUM_CH=$*
+BENCH_FLAGS = -I$(ROOT)/dv/unit -DNUM_CH=$*
 
-.PHONY: test build clean
-
-test: $(addprefix run-,$(SETS))
-	@cat $(addprefix $(BUILD_DIR)/,$(addsuffix /run.log,$(SETS))) > $(BUILD_DIR)/all.log
-	@p=$$(grep -c '^PASS ' $(BUILD_DIR)/all.log || true); \
-	f=$$(grep -c '^FAIL ' $(BUILD_DIR)/all.log || true); \
-	if [ $$((p + f)) -ne $$(( $(words $(SETS)) * $(CASES_PER_SET) )) ]; then \
-	  echo "FAIL coef_case_count: $$((p + f)) results"; f=$$((f + 1)); \
-	fi; \
-	echo "$$p passed, $$f failed"; test $$f -eq 0 -a $$p -gt 0
-
-build: $(addprefix build-,$(SETS))
-
-build-%:
-	@mkdir -p $(BUILD_DIR)/$*
-	@cd $(ROOT) && verilator --cc --exe --build -j $(JOBS) --top-module tic_coef \
-	  --assert -Wall -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
-	  -GNUM_CH=$* $(RTL) --Mdir $(BUILD_DIR)/$*/obj -o $(BUILD_DIR)/$*/tb_coef \
-	  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/unit -DNUM_CH=$*" \
-	  dv/unit/coef/tb_coef.cpp > $(BUILD_DIR)/$*/build.log 2>&1 \
-	  || { tail -n 30 $(BUILD_DIR)/$*/build.log; exit 1; }
-
-# a run that stops early, on an assertion or a crash, leaves no END line and fails
-run-%:
-	@mkdir -p $(BUILD_DIR)/$*
-	@if $(MAKE) --no-print-directory build-$*; then \
-	  $(BUILD_DIR)/$*/tb_coef +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	    > $(BUILD_DIR)/$*/raw.log 2>&1; \
-	  cat $(BUILD_DIR)/$*/raw.log; \
-	  grep -v '^END ' $(BUILD_DIR)/$*/raw.log > $(BUILD_DIR)/$*/run.log || true; \
-	  grep -q '^END ' $(BUILD_DIR)/$*/raw.log \
-	    || echo "FAIL coef_run_$*: simulation stopped early" | tee -a $(BUILD_DIR)/$*/run.log; \
-	else \
-	  echo "FAIL coef_build_$*: verilator build failed" | tee $(BUILD_DIR)/$*/run.log; \
-	fi
-
-clean:
-	rm -rf $(BUILD_DIR)
+include $(dir $(lastword $(MAKEFILE_LIST)))../unit.mk

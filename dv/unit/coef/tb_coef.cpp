@@ -1,17 +1,13 @@
-#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <cstring>
 #include <functional>
-#include <memory>
 #include <random>
 #include <string>
-#include <type_traits>
 #include <vector>
 
 #include "Vtic_coef.h"
 #include "port_bits.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 #ifndef NUM_CH
@@ -142,21 +138,12 @@ class Model {
   uint32_t epoch_ = 0;
 };
 
-class Bench {
+class Bench : public UnitBench<Vtic_coef> {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    dut_ = std::make_unique<Vtic_coef>(context_.get());
-  }
-
-  ~Bench() { dut_->final(); }
-
-  static std::string config_name() { return "ch" + std::to_string(NUM_CH); }
+  explicit Bench(uint32_t seed) : UnitBench(seed) {}
 
   void begin(const std::string& name) {
-    name_ = name;
-    errors_ = 0;
-    cycle_ = 0;
+    open_case(name);
     swaps_[0] = swaps_[1] = swaps_[2] = 0;
     in_ = Inputs();
     for (int c = 0; c < NUM_CH; ++c) {
@@ -175,14 +162,13 @@ class Bench {
             swaps_[2], apply_swaps, loop_swaps);
     }
     const bool ok = errors_ == 0;
-    std::printf("%s %s\n", ok ? "PASS" : "FAIL", (config_name() + "/" + name_).c_str());
+    std::printf("%s %s\n", ok ? "PASS" : "FAIL", case_name().c_str());
     return ok;
   }
 
   Inputs& in() { return in_; }
   int swaps(int kind) const { return swaps_[kind]; }
   Model& model() { return model_; }
-  std::mt19937& rng() { return rng_; }
 
   int64_t random_field(int width) {
     std::uniform_int_distribution<int64_t> d(-field_max(width) - 1, field_max(width));
@@ -245,16 +231,6 @@ class Bench {
     for (int c = 0; c < NUM_CH; ++c) {
       for (int f = 0; f < kFields; ++f) shadow[c][f] = random_state(kWidth[f]);
     }
-  }
-
-  void error(const char* format, ...) __attribute__((format(printf, 2, 3))) {
-    if (++errors_ > 8) return;
-    char text[512];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    std::printf("  %s cycle %ld: %s\n", name_.c_str(), cycle_, text);
   }
 
  private:
@@ -320,14 +296,8 @@ class Bench {
     }
   }
 
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtic_coef> dut_;
-  std::mt19937 rng_;
   Inputs in_;
   Model model_;
-  std::string name_;
-  int errors_ = 0;
-  long cycle_ = 0;
   int swaps_[3] = {};
 };
 
@@ -542,19 +512,10 @@ bool random_ops(Bench& tb) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint32_t seed = 1;
-  const char* plus = Verilated::commandArgsPlusMatch("seed=");
-  if (plus && *plus) seed = static_cast<uint32_t>(std::strtoul(std::strchr(plus, '=') + 1, nullptr, 10));
-
-  Bench tb(seed);
+  Bench tb(static_cast<uint32_t>(seed_plusarg()));
   const std::vector<Case> cases = {loop_swap,         round_clamp,       apply_over_result,
                                    apply_at_window_start, mode_at_start, mode_during_run,
                                    enables,           window_cancels,    window_length,
                                    random_ops};
-  int failed = 0;
-  for (const Case& run : cases) {
-    if (!run(tb)) ++failed;
-  }
-  std::printf("END %s\n", Bench::config_name().c_str());
-  return failed ? 1 : 0;
+  return run_cases(tb, cases);
 }

@@ -2,7 +2,6 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <functional>
 #include <random>
 #include <string>
@@ -12,6 +11,7 @@
 #include "Vtic_diff.h"
 #include "port_bits.h"
 #include "tic_diff_coef.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 #ifndef NUM_CH
@@ -294,6 +294,21 @@ void reset_cycles(Bench& bench, int count, const int64_t* act) {
   }
 }
 
+// random skews of every channel, held through a reset of the given length
+void random_start(Bench& bench, int64_t* act, int cycles) {
+  for (int c = 0; c < NUM_CH; ++c) act[c] = random_skew(bench);
+  reset_cycles(bench, cycles, act);
+}
+
+// random samples, with satZ and overrange flags on one lane in twenty
+void random_lanes(Bench& bench, Cycle& in) {
+  for (int l = 0; l < kLanes; ++l) {
+    in.z[l] = random_z(bench);
+    if (bench.chance(0.05)) in.zsat |= 1u << l;
+    if (bench.chance(0.05)) in.ovr |= 1u << l;
+  }
+}
+
 // idle words with valid low so that the last words of a case leave the pipeline
 void drain(Bench& bench, const int64_t* act) {
   for (int i = 0; i < kLatency + 2; ++i) {
@@ -307,8 +322,7 @@ void drain(Bench& bench, const int64_t* act) {
 bool case_random(Bench& bench) {
   bench.begin_case("random_traffic");
   int64_t act[NUM_CH];
-  for (auto& a : act) a = random_skew(bench);
-  reset_cycles(bench, 3, act);
+  random_start(bench, act, 3);
   int until_window = 0;
   bool bypass = false;
   for (int i = 0; i < 4000; ++i) {
@@ -328,11 +342,7 @@ bool case_random(Bench& bench) {
     if (bypass) in.tag |= kTagBypass;
     if (bench.chance(0.5)) in.tag |= kTagApply;
     if (bench.chance(0.5)) in.tag |= kTagTracking;
-    for (int l = 0; l < kLanes; ++l) {
-      in.z[l] = random_z(bench);
-      if (bench.chance(0.05)) in.zsat |= 1u << l;
-      if (bench.chance(0.05)) in.ovr |= 1u << l;
-    }
+    random_lanes(bench, in);
     bench.step(in);
   }
   drain(bench, act);
@@ -347,8 +357,7 @@ bool case_random(Bench& bench) {
 bool case_full_scale(Bench& bench) {
   bench.begin_case("full_scale");
   int64_t act[NUM_CH];
-  for (auto& a : act) a = random_skew(bench);
-  reset_cycles(bench, 2, act);
+  random_start(bench, act, 2);
   int sign = 1;
   int64_t d_bound_sum = 0;
   for (int k = 1; k <= kHalf; ++k) d_bound_sum += std::llabs(tic_diff_coef(DIFF_TAPS, k));
@@ -415,8 +424,7 @@ bool case_window_switch(Bench& bench) {
   bench.begin_case("window_switch");
   constexpr int kWindow = 20;
   int64_t act[NUM_CH];
-  for (auto& a : act) a = random_skew(bench);
-  reset_cycles(bench, 2, act);
+  random_start(bench, act, 2);
   const long first = bench.now();
   std::vector<long> boundaries;
   const double step = 2.0 * 3.14159265358979 * 0.23;
@@ -465,8 +473,7 @@ bool case_window_switch(Bench& bench) {
 bool case_bypass(Bench& bench) {
   bench.begin_case("bypass");
   int64_t act[NUM_CH];
-  for (auto& a : act) a = random_skew(bench);
-  reset_cycles(bench, 2, act);
+  random_start(bench, act, 2);
   for (int i = 0; i < 1000; ++i) {
     Cycle in;
     in.rst_n = true;
@@ -488,8 +495,7 @@ bool case_bypass(Bench& bench) {
 bool case_sat_flags(Bench& bench) {
   bench.begin_case("sat_flags");
   int64_t act[NUM_CH];
-  for (auto& a : act) a = random_skew(bench);
-  reset_cycles(bench, 2, act);
+  random_start(bench, act, 2);
   std::vector<long> channel_hits(NUM_CH, 0);
   for (int i = 0; i < 1200; ++i) {
     Cycle in;
@@ -521,8 +527,7 @@ bool case_sat_flags(Bench& bench) {
 bool case_reset_mid(Bench& bench) {
   bench.begin_case("reset_mid_traffic");
   int64_t act[NUM_CH];
-  for (auto& a : act) a = random_skew(bench);
-  reset_cycles(bench, 2, act);
+  random_start(bench, act, 2);
   int pulses = 0;
   int until_window = 0;
   for (int i = 0; i < 1500; ++i) {
@@ -544,11 +549,7 @@ bool case_reset_mid(Bench& bench) {
     --until_window;
     if (bench.chance(0.9)) in.tag |= kTagValid;
     if (bench.chance(0.1)) in.tag |= kTagBypass;
-    for (int l = 0; l < kLanes; ++l) {
-      in.z[l] = random_z(bench);
-      if (bench.chance(0.05)) in.zsat |= 1u << l;
-      if (bench.chance(0.05)) in.ovr |= 1u << l;
-    }
+    random_lanes(bench, in);
     bench.step(in);
   }
   drain(bench, act);
@@ -560,18 +561,9 @@ bool case_reset_mid(Bench& bench) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
-  }
-  Bench bench(seed);
-  int failed = 0;
+  Bench bench(seed_plusarg());
   const std::vector<std::function<bool(Bench&)>> cases = {
       case_random, case_full_scale, case_latency,  case_window_switch,
       case_bypass, case_sat_flags,  case_reset_mid};
-  for (const auto& run : cases) {
-    if (!run(bench)) ++failed;
-  }
-  std::printf("END %s\n", Bench::config_name().c_str());
-  return failed ? 1 : 0;
+  return run_cases(bench, cases);
 }

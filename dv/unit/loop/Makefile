@@ -1,44 +1,31 @@
-SHELL := /bin/bash
-ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD ?= $(ROOT)/build/vloop/unit_loop
-SEED ?= 1
-JOBS ?= 8
+UNIT := loop
+BUILD_DIR ?= $(ROOT)/build/vloop/unit_loop
 
 # NUM_CH-DATA_W of the three builds
 SETS := 8-12 4-10 16-14
 
-param = $(word $(1),$(subst -, ,$*))
+RTL := -y rtl -f rtl/tic.f
+VERILATOR_FLAGS := -Wno-fatal
+PARAM_FLAGS = -GNUM_CH=$(call param,1) -GDATA_W=$(call param,2)
+BENCH_FLAGS = -I$(ROOT)/dv/model -I$(ROOT)/dv/unit -DTIC_NUM_CH=$(call param,1) -DTIC_DATA_W=$(call param,2)
+BENCH_SOURCES = $(ROOT)/dv/model/tic_model_est.cpp
 
-.PHONY: test build clean
+include $(dir $(lastword $(MAKEFILE_LIST)))../unit.mk
 
+# the bench prints its own result line for each build
 test: $(addprefix run-,$(SETS))
-	@cat $(addprefix $(BUILD)/,$(addsuffix /run.log,$(SETS))) > $(BUILD)/all.log
-	@p=$$(grep -c '^PASS ' $(BUILD)/all.log || true); \
-	f=$$(grep -c '^FAIL ' $(BUILD)/all.log || true); \
+	@cat $(addprefix $(BUILD_DIR)/,$(addsuffix /run.log,$(SETS))) > $(BUILD_DIR)/all.log
+	@p=$$(grep -c '^PASS ' $(BUILD_DIR)/all.log || true); \
+	f=$$(grep -c '^FAIL ' $(BUILD_DIR)/all.log || true); \
 	for s in $(SETS); do \
-	  grep -q ' passed, ' $(BUILD)/$$s/run.log || { echo "FAIL unit_$$s: no result line"; f=$$((f + 1)); }; \
+	  grep -q ' passed, ' $(BUILD_DIR)/$$s/run.log || { echo "FAIL unit_$$s: no result line"; f=$$((f + 1)); }; \
 	done; \
 	echo "$$p passed, $$f failed"; test $$f -eq 0 -a $$p -gt 0
 
-build: $(addprefix build-,$(SETS))
-
-build-%:
-	@mkdir -p $(BUILD)/$*
-	cd $(ROOT) && verilator --cc --exe --build -j $(JOBS) --top-module tic_loop \
-	  --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-	  -GNUM_CH=$(call param,1) -GDATA_W=$(call param,2) \
-	  -y rtl -f rtl/tic.f --Mdir $(BUILD)/$*/obj -o $(BUILD)/$*/tb_loop \
-	  -CFLAGS "-std=c++17 -O2 -I$(ROOT)/dv/model -DTIC_NUM_CH=$(call param,1) -DTIC_DATA_W=$(call param,2)" \
-	  dv/unit/loop/tb_loop.cpp dv/model/tic_model_est.cpp > $(BUILD)/$*/build.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/$*/build.log; exit 1; }
-
 run-%:
-	@mkdir -p $(BUILD)/$*
+	@mkdir -p $(BUILD_DIR)/$*
 	@if $(MAKE) --no-print-directory build-$*; then \
-	  $(BUILD)/$*/tb_loop --seed $(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$*/run.log; \
+	  $(BUILD_DIR)/$*/tb_loop --seed $(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD_DIR)/$*/run.log; \
 	else \
-	  echo "FAIL unit_build_$*: verilator build failed" | tee $(BUILD)/$*/run.log; \
+	  echo "FAIL unit_build_$*: verilator build failed" | tee $(BUILD_DIR)/$*/run.log; \
 	fi
-
-clean:
-	rm -rf $(BUILD)

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vtic_loop.h"
+#include "port_bits.h"
 #include "tic_model_est.h"
 #include "verilated.h"
 
@@ -50,25 +51,6 @@ int ch_bits() {
   int b = 0;
   while ((1 << b) < kNumCh) ++b;
   return b;
-}
-
-// bit fields of verilated wide and narrow signals
-template <typename W>
-void put_bits(W& wide, int lsb, int width, uint64_t value) {
-  for (int b = 0; b < width; ++b) {
-    const int bit = lsb + b;
-    const uint32_t mask = 1u << (bit % 32);
-    if ((value >> b) & 1u)
-      wide[bit / 32] |= mask;
-    else
-      wide[bit / 32] &= ~mask;
-  }
-}
-
-int64_t sext(uint64_t v, int width) {
-  const uint64_t m = uint64_t{1} << (width - 1);
-  v &= (width == 64) ? ~uint64_t{0} : ((uint64_t{1} << width) - 1);
-  return static_cast<int64_t>((v ^ m) - m);
 }
 
 struct Failures {
@@ -171,9 +153,9 @@ class Bench {
         const int c = dut_->o_shd_ch;
         ok &= CHECK(c == writes, "write %d to channel %d", writes, c);
         if (c < kNumCh) {
-          const int64_t off = sext(dut_->o_shd_off, kOffW);
-          const int64_t gain = sext(dut_->o_shd_gain, kGainW);
-          const int64_t skew = sext(dut_->o_shd_skew, kSkewW);
+          const int64_t off = sign_extend(dut_->o_shd_off, kOffW);
+          const int64_t gain = sign_extend(dut_->o_shd_gain, kGainW);
+          const int64_t skew = sign_extend(dut_->o_shd_skew, kSkewW);
           ok &= CHECK(off == expect.result.off[c],
                       "ch %d offset %" PRId64 ", model %" PRId64 " (en %u, f %" PRId64 ")", c,
                       off, expect.result.off[c], j.enables, expect.trace.f[c]);
@@ -247,9 +229,9 @@ class Bench {
       }
       if (dut_->o_shd_we) {
         const int c = dut_->o_shd_ch;
-        ok &= CHECK(sext(dut_->o_shd_off, kOffW) == expect.result.off[c] &&
-                        sext(dut_->o_shd_gain, kGainW) == expect.result.gain[c] &&
-                        sext(dut_->o_shd_skew, kSkewW) == expect.result.skew[c],
+        ok &= CHECK(sign_extend(dut_->o_shd_off, kOffW) == expect.result.off[c] &&
+                        sign_extend(dut_->o_shd_gain, kGainW) == expect.result.gain[c] &&
+                        sign_extend(dut_->o_shd_skew, kSkewW) == expect.result.skew[c],
                     "busy run: channel %d differs from the model", c);
         ++writes;
       }

@@ -1,13 +1,9 @@
 #include <algorithm>
 #include <cmath>
-#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <cstring>
 #include <deque>
 #include <functional>
-#include <memory>
 #include <random>
 #include <string>
 #include <vector>
@@ -15,6 +11,7 @@
 #include "Vtic_qual_sub.h"
 #include "Vtic_qual_sub___024root.h"
 #include "port_bits.h"
+#include "unit_bench.h"
 #include "verilated.h"
 
 #ifndef NUM_CH
@@ -141,21 +138,12 @@ struct Source {
   bool use_constant = false;
 };
 
-class Bench {
+class Bench : public UnitBench<Vtic_qual_sub> {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    dut_ = std::make_unique<Vtic_qual_sub>(context_.get());
-  }
-
-  ~Bench() { dut_->final(); }
-
-  static std::string config_name() { return "ch" + std::to_string(NUM_CH); }
+  explicit Bench(uint32_t seed) : UnitBench(seed) {}
 
   void begin(const std::string& name) {
-    name_ = name;
-    errors_ = 0;
-    cycle_ = 0;
+    open_case(name);
     cov_ = Coverage();
     src_ = Source();
     tone_th_ = kToneThReset;
@@ -198,7 +186,7 @@ class Bench {
     if (cov_.verdicts == 0 || cov_.sum_checks == 0) error("no sub-block was checked");
     const bool ok = errors_ == 0;
     std::printf("%s %s  subs %ld dc %ld alt %ld floor %ld pass %ld gate %ld/%ld\n",
-                ok ? "PASS" : "FAIL", (config_name() + "/" + name_).c_str(), cov_.verdicts,
+                ok ? "PASS" : "FAIL", case_name().c_str(), cov_.verdicts,
                 cov_.dc, cov_.alt, cov_.below_floor, cov_.tested_pass, cov_.gate_high,
                 cov_.gate_low);
     return ok;
@@ -206,7 +194,6 @@ class Bench {
 
   Source& source() { return src_; }
   Coverage& cov() { return cov_; }
-  std::mt19937& rng() { return rng_; }
   int slot() const { return slot_; }
 
   void set_tone_th(uint32_t value) { tone_th_ = value & 0xFFFF; }
@@ -239,16 +226,6 @@ class Bench {
 
   void run(long words) {
     for (long i = 0; i < words; ++i) step();
-  }
-
-  void error(const char* format, ...) __attribute__((format(printf, 2, 3))) {
-    if (++errors_ > 8) return;
-    char text[512];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    std::printf("  %s cycle %ld: %s\n", name_.c_str(), cycle_, text);
   }
 
  private:
@@ -450,14 +427,8 @@ class Bench {
     }
   }
 
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtic_qual_sub> dut_;
-  std::mt19937 rng_;
   Source src_;
   Coverage cov_;
-  std::string name_;
-  int errors_ = 0;
-  long cycle_ = 0;
   long local_ = 0;
   long sample_word_ = 0;
 
@@ -704,13 +675,7 @@ bool mixed(Bench& tb) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint32_t seed = 1;
-  const char* plus = Verilated::commandArgsPlusMatch("seed=");
-  if (plus && *plus) {
-    seed = static_cast<uint32_t>(std::strtoul(std::strchr(plus, '=') + 1, nullptr, 10));
-  }
-
-  Bench tb(seed);
+  Bench tb(static_cast<uint32_t>(seed_plusarg()));
   const std::vector<Case> cases = {noise,
                                    [](Bench& b) { return tones(b, false); },
                                    [](Bench& b) { return tones(b, true); },
@@ -719,10 +684,5 @@ int main(int argc, char** argv) {
                                    invalid,
                                    bounds,
                                    mixed};
-  int failed = 0;
-  for (const Case& run : cases) {
-    if (!run(tb)) ++failed;
-  }
-  std::printf("END %s\n", Bench::config_name().c_str());
-  return failed ? 1 : 0;
+  return run_cases(tb, cases);
 }
