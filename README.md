@@ -91,10 +91,10 @@ since.
 | output against the double model, fixed coefficients | within 1 LSB | 1 LSB | `make test` (double_model) |
 | differentiator ripple at 15 taps, 0.02 to 0.40 fs | 0.699% | below 0.7% | `make coef` |
 | cold start, tone, (8, 12, 15), five tones | -91.0 to -102.1 dBFS | -72 dBFS | `make perf` (converge_tone, converge_tone_sweep) |
-| cold start, tone, (8, 10, 15), four tones * | -86.0 to -90.7 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (converge_tone_sweep) |
-| cold start, tone, (8, 12, 7), four tones * | -90.8 to -100.2 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=12 DIFF_TAPS=7 PERF=1` (converge_tone_sweep) |
+| cold start, tone, (8, 10, 15), four tones | -86.0 to -90.7 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (converge_tone_sweep) |
+| cold start, tone, (8, 12, 7), four tones | -90.8 to -100.2 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=12 DIFF_TAPS=7 PERF=1` (converge_tone_sweep) |
 | cold start, one channel at +max and the rest at -max, NUM_CH 8 | -98.9 and -93.4 dBFS | -72 dBFS | `make perf` (converge_extreme) |
-| the same at (16, 14, 23) * | -106.2 and -103.4 dBFS | -72 dBFS | `make perf` (converge_extreme) |
+| the same at (16, 14, 23) | -104.4 and -103.4 dBFS | -72 dBFS | `make perf` (converge_extreme) |
 | cold start, one word in ten invalid | -97.4 dBFS | -72 dBFS | `make perf` (converge_drop) |
 | cold start, pulsed traffic, 20% duty | -77.6 dBFS | -72 dBFS | `make perf` (converge_pulsed) |
 | noise of width fs/256, fs/64 at 0.21 fs, then probed | -88.5, -88.6 dBFS | -72 dBFS | `make perf` (converge_noise_bands) |
@@ -103,16 +103,15 @@ since.
 | blind inputs, 18 classes, largest move (offset, gain, skew units) | 23, 4, 2 | 82, 157, 13 | `make perf` (hold_all) |
 | spur target after the blind input ends | -79.2 to -88.6 dBFS | -72 dBFS | `make perf` (hold_all) |
 | tone at fs/8 and 3 fs/8 on 24 words in 128, largest move | 5, 2, 1 units, then -94.6 and -98.0 dBFS | 82, 157, 13 units, then -72 dBFS | `make perf` (hold_pulsed_tone) |
-| the same at (16, 14, 23) † | 7, 6, 2 units, then -96.8 and -91.3 dBFS | 82, 157, 13 units, then -72 dBFS | `make perf` (hold_pulsed_tone) |
+| the same at (16, 14, 23) | 25, 3, 6 units, then -94.9 and -90.3 dBFS | 82, 157, 13 units, then -72 dBFS | `make perf` (hold_pulsed_tone) |
 | clipping channel, offset bias against a clean run | 0.00 units | 82 units | `make perf` (review_clipping_channel) |
-| worst spur when CONVERGED rises at the CONV_OFF reset value, DATA_W 10, 12, 14 † | -87.3, -89.2, -92.1 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (review_conv_off_scale), likewise 12 and 14 |
-| tones at 0.401 and 0.4105 fs, cold start † | -99.8 and -98.5 dBFS | -72 dBFS | `make perf` (review_nyquist_edge) |
+| worst spur when CONVERGED rises at the CONV_OFF reset value, DATA_W 10, 12, 14 | -87.3, -89.2, -92.1 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (review_conv_off_scale), likewise 12 and 14 |
+| tones at 0.401 and 0.4105 fs, cold start | -99.8 and -98.5 dBFS | -72 dBFS | `make perf` (review_nyquist_edge) |
 | cells, (8, 12, 15) and (16, 14, 23) * | 267,624 and 377,561 | | `make synth` |
 | worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock * | +1,183 and +1,227 ps (`tic_loop`) | 0 or more | `make synth` |
 | worst input-to-output path (`i_paddr` to `o_pslverr`) * | +322 and +319 ps | 0 or more | `make synth` |
 | `tic_ingest` at (8, 12, 15) routed, 36,705 cells | 0 DRC, setup +733 ps, hold +33.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_ingest` |
 | `tic_coef` at (8, 12, 15) routed, 8,091 cells | 0 DRC, setup +1,023 ps, hold +22.5 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef` |
-| `tic_coef` at (4, 10, 7) routed * | 0 DRC, setup +991 ps, hold +14.7 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef UNIT_PARAMS=4-10-7` |
 | synthesized default build in Icarus from unknown state, 4,000 cycles of traffic and APB in tracking mode | o_valid, o_data (3,808 words), o_ovr, o_pready, o_pslverr and o_prdata (311 transfers) match the model; o_irq unknown from cycle 449 | every output matches and is known after reset | `make gates` |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded, each under 4 minutes | all pass | `make formal` |
 | swap proof on the uncut window counter * | unbounded, 2 to 4 minutes in three runs, more than 12 in a fourth | pass | `make formal-full` |
