@@ -6,6 +6,11 @@ module tb_gate;
   localparam integer DATA_W = 12;
   localparam integer OUT_W = 16;
 
+  localparam integer MIN_CYCLES = 6000;
+  localparam integer MIN_WORDS = 4000;
+  localparam integer MIN_RESULT_WORDS = 200;
+  localparam integer MIN_TRANSFERS = 300;
+
   reg                      clk = 1'b0;
   reg                      rst_n = 1'b0;
   reg                      valid = 1'b0;
@@ -54,13 +59,15 @@ module tb_gate;
   integer n;
   integer cycle;
   integer errors;
+  integer x_errors;
   integer data_checks;
+  integer result_checks;
   integer apb_checks;
   integer lane;
   reg [DATA_W-1:0] x;
   reg [OUT_W-1:0] y;
   reg [31:0] v_rst, v_valid, v_ovr, v_psel, v_penable, v_pwrite, v_paddr, v_pwdata, v_pstrb;
-  reg [31:0] e_valid, e_known, e_ovr, e_done, e_err, e_prdata, e_mask;
+  reg [31:0] e_valid, e_known, e_result, e_ovr, e_done, e_err, e_prdata, e_mask;
   reg [LANES*OUT_W-1:0] e_data;
   reg seen_reset;
 
@@ -71,9 +78,18 @@ module tb_gate;
     end
   endtask
 
+  task unknown(input [8*48-1:0] what);
+    begin
+      x_errors = x_errors + 1;
+      if (x_errors <= 20) $display("cycle %0d: %0s unknown", cycle, what);
+    end
+  endtask
+
   initial begin
     errors = 0;
+    x_errors = 0;
     data_checks = 0;
+    result_checks = 0;
     apb_checks = 0;
     cycle = 0;
     seen_reset = 1'b0;
@@ -91,7 +107,7 @@ module tb_gate;
           data[lane*DATA_W+:DATA_W] = x;
         end
         n = $fscanf(fd, "%d %d %d %h %h %h", v_psel, v_penable, v_pwrite, v_paddr, v_pwdata, v_pstrb);
-        n = $fscanf(fd, "%d %d %h", e_valid, e_known, e_ovr);
+        n = $fscanf(fd, "%d %d %d %h", e_valid, e_known, e_result, e_ovr);
         for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
           n = $fscanf(fd, "%h", y);
           e_data[lane*OUT_W+:OUT_W] = y;
@@ -114,15 +130,21 @@ module tb_gate;
         pstrb   = v_pstrb[3:0];
         #1.4;
 
-        if (!rst_n) seen_reset = 1'b1;
-        if (seen_reset && ^{o_valid, o_ovr, o_pready, o_pslverr} === 1'bx)
-          fail("o_valid, o_ovr, o_pready or o_pslverr unknown");
-        if (seen_reset && o_irq === 1'bx) fail("o_irq unknown");
-        if (seen_reset && ^o_prdata === 1'bx) fail("o_prdata unknown");
+        // control outputs from the first reset edge on
+        if (seen_reset) begin
+          if (^o_valid === 1'bx) unknown("o_valid");
+          if (^o_ovr === 1'bx) unknown("o_ovr");
+          if (^o_pready === 1'bx) unknown("o_pready");
+          if (^o_pslverr === 1'bx) unknown("o_pslverr");
+          if (^o_irq === 1'bx) unknown("o_irq");
+          if (^o_prdata === 1'bx) unknown("o_prdata");
+        end
+
         if (o_valid !== e_valid[0]) fail("o_valid differs from the model");
         if (o_ovr !== e_ovr[LANES-1:0]) fail("o_ovr differs from the model");
         if (e_known[0]) begin
           data_checks = data_checks + 1;
+          if (e_result[0]) result_checks = result_checks + 1;
           if (o_data !== e_data) fail("o_data differs from the model");
         end
         if (o_pready !== e_done[0]) fail("o_pready differs from the model");
@@ -133,20 +155,34 @@ module tb_gate;
         end
         @(posedge clk);
         #0.1;
+        if (!rst_n) seen_reset = 1'b1;
         cycle = cycle + 1;
-        if (cycle % 500 == 0) $display("cycle %0d, %0d mismatches", cycle, errors);
+        if (cycle % 500 == 0) begin
+          $display("cycle %0d, %0d mismatches, %0d unknown", cycle, errors, x_errors);
+          $fflush;
+        end
       end
     end
     $fclose(fd);
 
-    if (cycle < 1000 || data_checks < 500 || apb_checks < 50) begin
-      $display("FAIL: too little checked (%0d cycles, %0d words, %0d transfers)", cycle,
-               data_checks, apb_checks);
-    end else if (errors != 0) begin
-      $display("FAIL: %0d mismatches in %0d cycles", errors, cycle);
+    if (!seen_reset || cycle < MIN_CYCLES) begin
+      $display("FAIL: reset, %0d cycles and %0s reset", cycle, seen_reset ? "a" : "no");
+    end else if (x_errors != 0) begin
+      $display("FAIL: reset, %0d unknown control outputs after the reset edge", x_errors);
     end else begin
-      $display("PASS: %0d cycles, %0d words and %0d APB transfers match the model", cycle,
-               data_checks, apb_checks);
+      $display("PASS: reset, every control output known in %0d cycles after the reset edge",
+               cycle);
+    end
+
+    if (data_checks < MIN_WORDS || result_checks < MIN_RESULT_WORDS || apb_checks < MIN_TRANSFERS)
+    begin
+      $display("FAIL: traffic, too little checked (%0d words, %0d after a loop result, %0d %0s)",
+               data_checks, result_checks, apb_checks, "transfers");
+    end else if (errors != 0) begin
+      $display("FAIL: traffic, %0d mismatches in %0d cycles", errors, cycle);
+    end else begin
+      $display("PASS: traffic, %0d words (%0d after a loop result) and %0d APB transfers %0s",
+               data_checks, result_checks, apb_checks, "match the model");
     end
     $finish;
   end
