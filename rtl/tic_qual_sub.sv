@@ -163,12 +163,22 @@ module tic_qual_sub
     end
   end
 
+  // reset only so that a gate-level run from unknown state stays known, because the
+  // cell models keep "clear on the first word" unknown when the old sum is unknown
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      acc_s_r[c] <= (first_w_r ? '0 : acc_s_r[c]) + SUM_W'(word_s_r[c]);
-      acc_a_r[c] <= (first_w_r ? '0 : acc_a_r[c]) + SUM_W'(word_a_r[c]);
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        acc_s_r[c] <= '0;
+        acc_a_r[c] <= '0;
+      end
+      acc_l_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        acc_s_r[c] <= (first_w_r ? '0 : acc_s_r[c]) + SUM_W'(word_s_r[c]);
+        acc_a_r[c] <= (first_w_r ? '0 : acc_a_r[c]) + SUM_W'(word_a_r[c]);
+      end
+      acc_l_r <= (first_w_r ? '0 : acc_l_r) + group_sum;
     end
-    acc_l_r <= (first_w_r ? '0 : acc_l_r) + group_sum;
   end
 
   // held for the sub-block, the word inputs move on before the tests use them

@@ -275,8 +275,19 @@ module tic_stats
   logic                      prev_valid_r;
   logic                      blk_done_r;
 
+  // reset only so that a gate-level run from unknown state stays known, because the
+  // cell models keep "clear on the first word" unknown when the old sum is unknown
   always_ff @(posedge i_clk) begin
-    blk_acc_r       <= blk_acc_nxt;
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        blk_acc_r[c] <= '0;
+      end
+    end else begin
+      blk_acc_r <= blk_acc_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     blk_cnt_r       <= blk_cnt_nxt;
     blk_win_first_r <= blk_win_first_nxt;
     if (ctl_chan.blk_last) begin
@@ -457,8 +468,13 @@ module tic_stats
     step_sat     = s2_sum[ACC_W] | x_sum[ACC_W];
   end
 
+  // reset for the same reason as the block sums
   always_ff @(posedge i_clk) begin
-    if (fold_busy_r) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        win_r[c] <= '0;
+      end
+    end else if (fold_busy_r) begin
       for (int c = 0; c < NUM_CH - 1; c++) begin
         win_r[c] <= win_r[c+1];
       end
