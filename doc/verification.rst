@@ -415,6 +415,34 @@ every run. Waived rows are not run, and at most two rows may be waived.
 ``make mutants`` runs the rows of the units named on the table's ``# ready:``
 line and fails unless every one is killed or proved equivalent.
 
+Gate level
+----------
+
+``make gates`` synthesizes the default build with the flow and runs the
+netlist in Icarus with the ASAP7 cell models, every flip-flop starting
+unknown. ``dv/gate/gen_vectors.cpp`` writes one line per cycle from the C++
+models: the inputs, then the expected outputs. The datapath model is fed the
+coefficient banks that the statistics, qualifier and loop models swap in, so
+the run covers a reset, a foreground set applied at the first window start,
+tracking mode with APB reads and writes, and the first loop result, which
+swaps in at cycle 6,150 with every coefficient changed. The run lasts 6,450
+cycles. The generator fails when no result swaps in.
+
+The testbench ``dv/gate/tb_gate.v`` gives two verdicts. The reset check fails
+if any of ``o_valid``, ``o_ovr``, ``o_pready``, ``o_pslverr``, ``o_irq`` and
+``o_prdata`` is unknown in any cycle after the first reset edge. The traffic
+check compares ``o_valid``, ``o_ovr``, ``o_data``, ``o_pready``,
+``o_pslverr`` and the known bits of ``o_prdata`` with the model in every
+cycle, and fails when fewer than 4,000 words, 200 words after the loop result
+or 300 APB transfers were compared. ``make gates-sim`` runs the simulation
+alone on a netlist already made.
+
+The block, window and sub-block accumulators are reset although the first
+word of a block clears them. Without the reset, the synthesized clear feeds
+each bit back as ``a`` and ``not a``, which the cell models keep unknown for
+ever, and the unknown reached ``o_irq`` through the statistics-saturation
+flag.
+
 Make targets
 ------------
 
@@ -438,5 +466,8 @@ Make targets
        12 minutes
    * - ``make coverage``
      - the coverage builds, line and branch figures and cover points
+   * - ``make gates``
+     - synthesis of the default build and its gate-level run, reset and
+       traffic checks
    * - ``make mutants``
      - the mutants of the ready units against their tests
