@@ -14,7 +14,9 @@ SYN_DIFF_TAPS ?= 15
 export VERILOG_TOP_PARAMS = NUM_CH $(SYN_NUM_CH) DATA_W $(SYN_DATA_W) DIFF_TAPS $(SYN_DIFF_TAPS)
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# resource sharing merged exclusive shifters of tic_loop under the wrong select, so
+# that netlist disagreed with its RTL on the skew path, and it stays off
+export SYNTH_ARGS = -noabc -noshare
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
