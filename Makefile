@@ -19,7 +19,7 @@ SLANG_PARAMS = -G NUM_CH=$(call param,1) -G DATA_W=$(call param,2) -G DIFF_TAPS=
 
 .SECONDARY:
 
-.PHONY: all lint lint-format lint-verible elab test coef sweep perf formal formal-full coverage mutants synth pnr gates gates-sim study clean
+.PHONY: all lint lint-format lint-verible elab test coef sweep perf formal formal-full coverage mutants synth pnr gates gates-rtl gates-sim study clean
 
 all: lint elab test
 
@@ -127,14 +127,25 @@ GATE_NETLIST := $(SYN_BUILD)/8-12-15/results/asap7/tic_top/8-12-15/1_2_yosys.v
 STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 gates: synth-set-8-12-15
+	$(MAKE) gates-rtl
 	$(MAKE) gates-sim
 
-# the simulation alone, on a netlist already synthesized
-gates-sim:
+$(GATE_BUILD)/vectors.txt: dv/gate/gen_vectors.cpp dv/model/tic_model_dp.cpp dv/model/tic_model_est.cpp
 	@mkdir -p $(GATE_BUILD)
 	g++ -O2 -std=c++17 -Idv/tb -Idv/model -Iinclude -o $(GATE_BUILD)/gen_vectors \
 	  dv/gate/gen_vectors.cpp dv/tb/adc_model.cpp dv/model/tic_model_dp.cpp dv/model/tic_model_est.cpp
-	cd $(GATE_BUILD) && ./gen_vectors vectors.txt
+	cd $(GATE_BUILD) && { ./gen_vectors vectors.txt || { rm -f vectors.txt; exit 1; }; }
+
+# the same vectors through the RTL first, a quick check of the vectors themselves
+gates-rtl: $(GATE_BUILD)/vectors.txt
+	verilator --binary --timing -j 4 -Wno-fatal -Wno-lint -Wno-style --top-module tb_gate \
+	  --Mdir $(GATE_BUILD)/rtl -o rtl_sim -f rtl/tic.f dv/gate/tb_gate.v
+	cd $(GATE_BUILD) && rtl/rtl_sim | tee rtl.log
+	! grep -q '^FAIL' $(GATE_BUILD)/rtl.log
+	test "$$(grep -c '^PASS' $(GATE_BUILD)/rtl.log)" -eq 2
+
+# the simulation alone, on a netlist already synthesized
+gates-sim: $(GATE_BUILD)/vectors.txt
 	iverilog -g2012 -o $(GATE_BUILD)/sim dv/gate/tb_gate.v $(GATE_NETLIST) \
 	  $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
 	cd $(GATE_BUILD) && vvp -n sim | tee sim.log

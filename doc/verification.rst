@@ -434,8 +434,16 @@ if any of ``o_valid``, ``o_ovr``, ``o_pready``, ``o_pslverr``, ``o_irq`` and
 check compares ``o_valid``, ``o_ovr``, ``o_data``, ``o_pready``,
 ``o_pslverr`` and the known bits of ``o_prdata`` with the model in every
 cycle, and fails when fewer than 4,000 words, 200 words after the loop result
-or 300 APB transfers were compared. ``make gates-sim`` runs the simulation
-alone on a netlist already made.
+or 300 APB transfers were compared. ``make gates`` first plays the same
+vectors through the RTL in Verilator (``make gates-rtl``, under a minute), so
+that a fault in the vectors is not mistaken for one in the netlist.
+``make gates-sim`` runs the Icarus simulation alone on a netlist already made.
+
+The first netlist run failed on every word after the loop result. The same
+vectors passed through the RTL, and the netlist's ``tic_loop`` alone in the
+RTL reproduced the failure. Yosys resource sharing had merged two shifters
+that ``tic_loop`` uses in different phases and fed the reciprocal's
+denominator from the wrong one. Synthesis now runs with ``-noshare``.
 
 The block, window and sub-block accumulators are reset although the first
 word of a block clears them. Without the reset, the synthesized clear feeds
