@@ -307,3 +307,44 @@ Qualifier and loop corrections
      - Stated: tones up to about 0.412 fs pass and are tracked, and tones
        above it are judged near fs/2 at the default RHO_NYQ_TH.
      - ``review_nyquist_edge`` (perf), ``review_nyquist_side`` (perf)
+
+Release checks
+--------------
+
+The gate-level run and the synthesis of the whole design found the faults
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 9 27 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1 resource sharing in synthesis
+     - The netlist's ``tic_loop`` fed the reciprocal's denominator from the
+       shifter of the power phase, so every loop result after the first swap
+       had the wrong skew. The RTL gave the expected values for the same
+       vectors.
+     - serious
+     - Synthesis runs with ``-noshare``.
+     - ``make gates``, ``make gates-rtl``
+   * - R4-2 unknown sums in the gate-level run
+     - Started from unknown state, ``o_irq`` became unknown at cycle 449. The
+       synthesized clear of the block and sub-block accumulators feeds each bit
+       back as ``a`` and ``not a``, which the cell models keep unknown.
+     - minor
+     - The block, window and sub-block accumulators are reset.
+     - ``make gates`` (reset check)
+   * - R4-3 size
+     - The default build synthesized to about 320,000 cells, with one adder per
+       channel and sum for the window folds and one squarer per channel and
+       sum for the sub-block test.
+     - moderate
+     - One saturating adder per sum folds the channels in turn after each
+       block verdict (the verdict comes ``NUM_CH`` cycles later), and the
+       sub-block squares are made in two passes of half the channels.
+     - ``make synth``, ``stats_snapshot``, ``review_ctrl_after_verdict``,
+       ``make -C dv/unit/qual_sub test``

@@ -61,7 +61,7 @@ make sweep      # every parameter set of the full list
 make coef       # regenerates the differentiator table and prints its errors
 make synth      # ASAP7 synthesis and timing at 3.0 ns, default and largest build
 make pnr        # ASAP7 layout unit by unit
-make gates      # the synthesized default build in Icarus against the model, from unknown state
+make gates      # the synthesized default build in Icarus from unknown state, after its vectors through the RTL
 make study      # double-precision closed loop of the release and whitened estimators
 ```
 
@@ -72,17 +72,15 @@ read_slang, slang, Verible, SymbiYosys, g++ and python3 with NumPy.
 
 The design is too large to route whole, so `make pnr` runs the stock
 OpenROAD flow on one unit at a time from `syn/config.mk` and
-`syn/constraint.sdc`, with `tic_diff` at reduced size.
+`syn/constraint.sdc`, with `tic_diff` at reduced size (8, 12, 7). Synthesis
+runs without Yosys resource sharing, which once built a `tic_loop` that
+disagreed with its RTL.
 
 ## Measured results
 
 Spurs are the largest interleaving spur in dBFS of a -1 dBFS tone, measured
 by NumPy's FFT on the captured output after 2^24 aggregate samples. Use-case
-runs are at seed 1 and the default build unless the row says otherwise. Rows
-marked * were measured before the sub-block tone test and the statistics
-delay were added, and rows marked † before its alternating test was extended
-to every NUM_CH and its POW_MIN floor was added; neither has been repeated
-since.
+runs are at seed 1 and the default build unless the row says otherwise.
 
 | What | Measured | Target | Make target (test) |
 |---|---|---|---|
@@ -107,15 +105,16 @@ since.
 | clipping channel, offset bias against a clean run | 0.00 units | 82 units | `make perf` (review_clipping_channel) |
 | worst spur when CONVERGED rises at the CONV_OFF reset value, DATA_W 10, 12, 14 | -87.3, -89.2, -92.1 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (review_conv_off_scale), likewise 12 and 14 |
 | tones at 0.401 and 0.4105 fs, cold start | -99.8 and -98.5 dBFS | -72 dBFS | `make perf` (review_nyquist_edge) |
-| cells, (8, 12, 15) and (16, 14, 23) * | 267,624 and 377,561 | | `make synth` |
-| worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock * | +1,183 and +1,227 ps (`tic_loop`) | 0 or more | `make synth` |
-| worst input-to-output path (`i_paddr` to `o_pslverr`) * | +322 and +319 ps | 0 or more | `make synth` |
+| cells, (8, 12, 15) and (16, 14, 23) | 293,651 and 402,349 | | `make synth` |
+| worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock | +1,237 and +1,227 ps (`tic_loop`) | 0 or more | `make synth` |
+| worst input-to-output path (`i_paddr` to `o_pslverr`) | +412 and +351 ps | 0 or more | `make synth` |
 | `tic_ingest` at (8, 12, 15) routed, 36,705 cells | 0 DRC, setup +733 ps, hold +33.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_ingest` |
 | `tic_coef` at (8, 12, 15) routed, 8,091 cells | 0 DRC, setup +1,023 ps, hold +22.5 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef` |
+| `tic_regs` at (8, 12, 15) routed, 9,651 cells | 0 DRC, setup +74.7 ps, hold +52.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_regs` |
 | synthesized default build in Icarus from unknown state, 4,000 cycles of traffic and APB in tracking mode | o_valid, o_data (3,808 words), o_ovr, o_pready, o_pslverr and o_prdata (311 transfers) match the model; o_irq unknown from cycle 449 | every output matches and is known after reset | `make gates` |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded, each under 4 minutes | all pass | `make formal` |
-| swap proof on the uncut window counter * | unbounded, 2 to 4 minutes in three runs, more than 12 in a fourth | pass | `make formal-full` |
-| RTL line and branch coverage, three CI builds | 99.1% and 98.4% | 90% | `make coverage` |
+| swap proof on the uncut window counter | unbounded, 2 to 4 minutes in three runs, more than 12 in a fourth | pass | `make formal-full` |
+| RTL line and branch coverage, three CI builds | 99.2% and 98.6% | 90% | `make coverage` |
 | cover points of the test plan | 45 of 45 hit | all | `make coverage` |
 | planted faults (deliberate test bugs on copies) | 34 killed, 1 proven equivalent, 2 waived of 37 | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
@@ -130,11 +129,11 @@ figures and the reason the release estimator stays.
   width fs/16 at 0.21 fs or over the whole band, probes show -58.9 and
   -60.0 dBFS against -72 dBFS, and `make study` finds noise bands where the
   release estimator leaves -38 to -44 dBFS at (8, 12, 15) (some of the wide
-  bands, and bands of width fs/16 and fs/64 at other centres). Gain from channel power and skew from
-  adjacent-channel correlation use the signal as its own reference. The
-  whitened image-power redesign was modelled in two forms and met the target
-  in neither, because the signal's own scatter in the gradient limits it too;
-  it is not in the block.
+  bands, and bands of width fs/16 and fs/64 at other centres). Gain from
+  channel power and skew from adjacent-channel correlation use the signal as
+  its own reference. The whitened image-power redesign was modelled in two
+  forms and met the target in neither, because the signal's own scatter in the
+  gradient limits it too, so it is not in the block.
 - `converge_noise_cold` fails. With ±64 LSB offsets and noise over the band at
   a quarter of full scale, probes reach -52.8 dBFS at (8, 12, 15). A step
   schedule that firmware writes to STEP (`converge_noise_cold_sched`) reaches
@@ -150,21 +149,22 @@ figures and the reason the release estimator stays.
   see every mode of their images, and at NUM_CH 16 so are multiples of fs/16.
 - The cold-start tests lower the tone where a draw of +64 LSB offset and +3%
   gain would clip, so the clipping corner at DATA_W 10 is not run.
-- The design is larger than planned: 267,624 and 377,561 cells against about
-  148,000 and 187,000, mostly `tic_diff` and `tic_stats`, before the statistics
-  delay (about 5,800 flip-flops at the default build) was added. The fold
-  adders of `tic_stats` are not yet shared.
-- `make gates` fails: in the synthesized default build, o_irq becomes unknown
-  at cycle 449 and stays so. Unknown values in the block sums of `tic_stats`
-  reach the qualifier's verdict, the window fold and the statistics-saturation
-  sticky bit. Whether an uninitialised register or the pessimism of the cell
-  models causes it has not been found; the default build's RTL tests pass with
-  every register started at random and at all ones. Every other output
-  matches the model.
-- Layout at the default build has been run to the end for `tic_ingest` and
-  `tic_coef` only. `tic_qual`, `tic_regs`, `tic_diff`, `tic_stats` and
-  `tic_loop` have no routed result, and the full-size synthesis figures
-  predate the statistics delay.
+- The design is larger than planned: 293,651 and 402,349 cells at the default and
+  largest builds against about 148,000 and 187,000. `tic_diff` and `tic_stats` hold
+  more than half of it, in the per-word multiplies that the throughput needs.
+  The window folds of `tic_stats` are shared by the channels and the
+  sub-block squares are made in two passes. The statistics delay still
+  carries the 16-bit output where the 13-bit rounded sample would do (about
+  1,000 flip-flops at the default build).
+- Layout is complete for four of the seven units at most. `tic_ingest`,
+  `tic_coef` and `tic_regs` routed cleanly, but from netlists synthesized
+  while resource sharing was still on, so their figures are of those
+  netlists. @PNRNEW@ `tic_loop` was stopped after 2.5 hours of detailed
+  routing with 5,859 violations left in the first optimization pass (10,373
+  after the initial pass), when the sharing fault was found, and has not been
+  run again. `tic_stats` (about 77,000 cells) needs more memory than the
+  machine has beside other runs and was stopped before routing.
+@GATES@
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
@@ -173,6 +173,8 @@ figures and the reason the release estimator stays.
 - The use-case runs were made at one seed, and `make sweep` was not run.
 - The uncut swap proof finished in 2 to 4 minutes in three runs and had not
   finished after 12 minutes in a fourth, so CI relies on `swap_window` with
-  `spacing` and the uncut proof runs under `make formal-full`.
+  `spacing` and the uncut proof runs under `make formal-full`. It was last run
+  before the statistics delay was wired in `tic_top`, which the proof leaves
+  out with the estimation units.
 - The formal wrappers bind to internal signal names of `tic_coef`,
   `tic_ingest` and `tic_diff`, so a rename breaks the proofs.
