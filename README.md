@@ -159,12 +159,14 @@ figures and the reason the release estimator stays.
 - Layout is complete for four of the seven units at most. `tic_ingest`,
   `tic_coef` and `tic_regs` routed cleanly, but from netlists synthesized
   while resource sharing was still on, so their figures are of those
-  netlists. @PNRNEW@ `tic_loop` was stopped after 2.5 hours of detailed
+  netlists. `tic_qual` and `tic_diff` at (8, 12, 7) have no routed
+  result yet. `tic_loop` was stopped after 2.5 hours of detailed
   routing with 5,859 violations left in the first optimization pass (10,373
   after the initial pass), when the sharing fault was found, and has not been
   run again. `tic_stats` (about 77,000 cells) needs more memory than the
   machine has beside other runs and was stopped before routing.
-@GATES@
+- `make gates` has not yet been run to the end on the netlist synthesized
+  without resource sharing.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
