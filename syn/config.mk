@@ -15,9 +15,14 @@ export VERILOG_TOP_PARAMS = NUM_CH $(SYN_NUM_CH) DATA_W $(SYN_DATA_W) DIFF_TAPS 
 
 export SYNTH_HDL_FRONTEND = slang
 # resource sharing merged exclusive shifters of tic_loop under the wrong select, so
-# that netlist disagreed with its RTL on the skew path, and it stays off
+# that netlist disagreed with its RTL on the skew path, and it stays off. The flow's
+# hierarchical mode runs a first pass without SYNTH_ARGS, so the units are kept by
+# name in a flat run instead.
 export SYNTH_ARGS = -noabc -noshare
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL = 0
+export SYNTH_KEEP_MODULES = tic_coef$$tic_top.u_coef tic_ingest$$tic_top.u_ingest \
+  tic_diff$$tic_top.u_diff tic_stats$$tic_top.u_stats tic_qual$$tic_top.u_qual \
+  tic_qual_sub$$tic_top.u_qual.u_sub tic_loop$$tic_top.u_loop tic_regs$$tic_top.u_regs
 export ADDER_MAP_FILE :=
 
 export CORNER = WC

@@ -19,6 +19,7 @@ TIC_PARAMS_tic_regs = NUM_CH $(TIC_NUM_CH) DATA_W $(TIC_DATA_W) DIFF_TAPS $(TIC_
 export VERILOG_TOP_PARAMS = $(TIC_PARAMS_$(SYN_UNIT))
 
 export SYNTH_HIERARCHICAL = 0
+export SYNTH_KEEP_MODULES :=
 export CORE_UTILIZATION = 45
 
 # the register file's snapshot and readback ports need a longer die edge than its cells
