@@ -329,7 +329,8 @@ below.
        had the wrong skew. The RTL gave the expected values for the same
        vectors.
      - serious
-     - Synthesis runs with ``-noshare``.
+     - Synthesis runs with ``-noshare``, flat with the units kept by name,
+       because the flow's hierarchical mode runs a first pass without it.
      - ``make gates``, ``make gates-rtl``
    * - R4-2 unknown sums in the gate-level run
      - Started from unknown state, ``o_irq`` became unknown at cycle 449. The

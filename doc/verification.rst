@@ -443,7 +443,9 @@ The first netlist run failed on every word after the loop result. The same
 vectors passed through the RTL, and the netlist's ``tic_loop`` alone in the
 RTL reproduced the failure. Yosys resource sharing had merged two shifters
 that ``tic_loop`` uses in different phases and fed the reciprocal's
-denominator from the wrong one. Synthesis now runs with ``-noshare``.
+denominator from the wrong one. Synthesis now runs with ``-noshare``, flat
+with the units kept by name, because the flow's hierarchical mode runs its
+first pass without the extra arguments.
 
 The block, window and sub-block accumulators are reset although the first
 word of a block clears them. Without the reset, the synthesized clear feeds
