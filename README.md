@@ -105,13 +105,14 @@ runs are at seed 1 and the default build unless the row says otherwise.
 | clipping channel, offset bias against a clean run | 0.00 units | 82 units | `make perf` (review_clipping_channel) |
 | worst spur when CONVERGED rises at the CONV_OFF reset value, DATA_W 10, 12, 14 | -87.3, -89.2, -92.1 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (review_conv_off_scale), likewise 12 and 14 |
 | tones at 0.401 and 0.4105 fs, cold start | -99.8 and -98.5 dBFS | -72 dBFS | `make perf` (review_nyquist_edge) |
-| cells, (8, 12, 15) and (16, 14, 23) | 293,651 and 402,349 | | `make synth` |
-| worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock | +1,237 and +1,227 ps (`tic_loop`) | 0 or more | `make synth` |
+| cells, (8, 12, 15) and (16, 14, 23) | 296,412 and 406,156 | | `make synth` |
+| worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock | +1,236 ps (`tic_loop`) and +1,243 ps (`tic_qual`) | 0 or more | `make synth` |
 | worst input-to-output path (`i_paddr` to `o_pslverr`) | +412 and +351 ps | 0 or more | `make synth` |
 | `tic_ingest` at (8, 12, 15) routed, 36,705 cells | 0 DRC, setup +733 ps, hold +33.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_ingest` |
 | `tic_coef` at (8, 12, 15) routed, 8,091 cells | 0 DRC, setup +1,023 ps, hold +22.5 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef` |
 | `tic_regs` at (8, 12, 15) routed, 9,651 cells | 0 DRC, setup +74.7 ps, hold +52.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_regs` |
-| synthesized default build in Icarus from unknown state, 4,000 cycles of traffic and APB in tracking mode | o_valid, o_data (3,808 words), o_ovr, o_pready, o_pslverr and o_prdata (311 transfers) match the model; o_irq unknown from cycle 449 | every output matches and is known after reset | `make gates` |
+| gate vectors (reset, foreground set, tracking with APB, first loop result at cycle 6,150) through the RTL | 6,147 words and 511 APB transfers match | all match | `make gates-rtl` |
+| the same in Icarus on the default build synthesized with resource sharing in its first pass, from unknown state | every control output known and every output matching for 6,161 cycles; then o_irq unknown and o_data wrong from the sharing fault in `tic_loop` | every output matches and is known after reset | `make gates-sim` |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded, each under 4 minutes | all pass | `make formal` |
 | swap proof on the uncut window counter | unbounded, 2 to 4 minutes in three runs, more than 12 in a fourth | pass | `make formal-full` |
 | RTL line and branch coverage, three CI builds | 99.2% and 98.6% | 90% | `make coverage` |
@@ -149,24 +150,32 @@ figures and the reason the release estimator stays.
   see every mode of their images, and at NUM_CH 16 so are multiples of fs/16.
 - The cold-start tests lower the tone where a draw of +64 LSB offset and +3%
   gain would clip, so the clipping corner at DATA_W 10 is not run.
-- The design is larger than planned: 293,651 and 402,349 cells at the default and
+- The design is larger than planned: 296,412 and 406,156 cells at the default and
   largest builds against about 148,000 and 187,000. `tic_diff` and `tic_stats` hold
   more than half of it, in the per-word multiplies that the throughput needs.
   The window folds of `tic_stats` are shared by the channels and the
   sub-block squares are made in two passes. The statistics delay still
   carries the 16-bit output where the 13-bit rounded sample would do (about
   1,000 flip-flops at the default build).
-- Layout is complete for four of the seven units at most. `tic_ingest`,
+- Three of the seven units are routed at the default build. `tic_ingest`,
   `tic_coef` and `tic_regs` routed cleanly, but from netlists synthesized
   while resource sharing was still on, so their figures are of those
-  netlists. `tic_qual` and `tic_diff` at (8, 12, 7) have no routed
-  result yet. `tic_loop` was stopped after 2.5 hours of detailed
+  netlists. `tic_qual`, synthesized without sharing, was stopped in detailed
+  routing with 7,515 violations early in the first optimization pass, and
+  `tic_diff` at (8, 12, 7) ran out of memory in detailed routing once and was
+  not routed again. `tic_loop` was stopped after 2.5 hours of detailed
   routing with 5,859 violations left in the first optimization pass (10,373
   after the initial pass), when the sharing fault was found, and has not been
   run again. `tic_stats` (about 77,000 cells) needs more memory than the
   machine has beside other runs and was stopped before routing.
-- `make gates` has not yet been run to the end on the netlist synthesized
-  without resource sharing.
+- `make gates` has not been run on the netlist synthesized without resource
+  sharing. The Icarus run of the earlier netlist kept every control output
+  known and matched the model for 6,161 cycles, through reset, the foreground
+  swap, the first window and the loop run, and then failed on the sharing
+  fault of `tic_loop`. That fault is what turned sharing off. The `tic_loop`
+  of a unit synthesis without sharing passed the same vectors inside the RTL
+  in Verilator, but no Icarus run from unknown state covers the swap of a
+  loop result yet, so whether `o_irq` stays known after it is open.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
