@@ -172,10 +172,12 @@ figures and the reason the release estimator stays.
   sharing. The Icarus run of the earlier netlist kept every control output
   known and matched the model for 6,161 cycles, through reset, the foreground
   swap, the first window and the loop run, and then failed on the sharing
-  fault of `tic_loop`. That fault is what turned sharing off. The `tic_loop`
-  of a unit synthesis without sharing passed the same vectors inside the RTL
-  in Verilator, but no Icarus run from unknown state covers the swap of a
-  loop result yet, so whether `o_irq` stays known after it is open.
+  fault of `tic_loop`. That fault is what turned sharing off. In the netlist
+  synthesized without sharing, `tic_loop`, `tic_stats` and `tic_qual` were
+  each put in place of their RTL and passed the same vectors in a two-state
+  Verilator run, which is not a make target. No Icarus run from unknown state
+  covers the swap of a loop result yet, so whether `o_irq` stays known after
+  it is open.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
