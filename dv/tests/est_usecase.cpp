@@ -107,6 +107,34 @@ uint32_t check_verdict(Tb& tb, EstEnv& env, const std::string& label, WindowVerd
   return status;
 }
 
+bool check_reasons(Tb& tb, const WindowVerdict& v, const char* where) {
+  const uint32_t status = est_read(tb, TIC_REG_STATUS);
+  const unsigned long long w = v.window;
+  bool ok = TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons,
+                      "%s, window %llu: block reasons 0x%02x, model 0x%02x", where, w,
+                      TIC_STATUS_BLK_REASONS(status), v.blk_reasons);
+  ok &= TIC_CHECK(TIC_STATUS_WIN_REASONS(status) == v.win_reasons,
+                  "%s, window %llu: window reasons 0x%02x, model 0x%02x", where, w,
+                  TIC_STATUS_WIN_REASONS(status), v.win_reasons);
+  ok &= TIC_CHECK(((status & TIC_STATUS_ELIGIBLE) != 0) == v.eligible,
+                  "%s, window %llu: ELIGIBLE %d, model %d", where, w,
+                  (status & TIC_STATUS_ELIGIBLE) != 0, v.eligible);
+  return ok;
+}
+
+void set_fullscale_source(Tb& tb) {
+  const int32_t fs = tb.sample_max();
+  tb.set_source([&tb, fs](uint64_t) {
+    Word w;
+    w.valid = true;
+    for (int l = 0; l < kLanes; ++l) {
+      const int32_t m = tb.rand_int(fs * 7 / 8, fs);
+      w.s[l] = tb.rand_bits(1) ? m : -m;
+    }
+    return w;
+  });
+}
+
 SpurResult spur_now(Tb& tb, double f0, const std::string& name) {
   const std::vector<int16_t> samples = capture_output(tb, kFftWords);
   return measure_spur(tb, samples, f0, name);

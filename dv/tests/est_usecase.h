@@ -54,6 +54,13 @@ void to_fraction(Tb& tb, EstEnv& env, double fraction);
 // returns STATUS
 uint32_t check_verdict(Tb& tb, EstEnv& env, const std::string& label, WindowVerdict* v);
 
+// the block and window reasons and ELIGIBLE of STATUS against a model verdict
+bool check_reasons(Tb& tb, const WindowVerdict& v, const char* where);
+
+// a stream near full scale of either sign on every lane, which saturates S2
+// in a window of 2^24 samples
+void set_fullscale_source(Tb& tb);
+
 // captures one FFT block and measures its spurs
 SpurResult spur_now(Tb& tb, double f0, const std::string& name);
 

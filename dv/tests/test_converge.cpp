@@ -114,7 +114,7 @@ void noise_cold(Tb& tb, const char* name, bool schedule) {
   }
   run_words(tb, kConvergeWords - (tb.cycle() - start));
   check_active(tb, env, name);
-  if (schedule) TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", name, env.errors);
+  TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", name, env.errors);
   figure("%s num_ch=%d data_w=%d converged_window=%lld", name, tb.num_ch(), tb.data_w(),
          static_cast<long long>(first_converged(env)));
   // self-noise of the skew estimate on broadband noise keeps the scheduled run above the target

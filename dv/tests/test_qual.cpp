@@ -15,17 +15,7 @@ namespace {
 bool check_verdict(Tb& tb, const WindowVerdict& v, const char* where) {
   const int nc = tb.num_ch();
   const unsigned long long w = v.window;
-  bool ok = true;
-  const uint32_t status = est_read(tb, TIC_REG_STATUS);
-  ok &= TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons,
-                  "%s, window %llu: block reasons 0x%02x, model 0x%02x", where, w,
-                  TIC_STATUS_BLK_REASONS(status), v.blk_reasons);
-  ok &= TIC_CHECK(TIC_STATUS_WIN_REASONS(status) == v.win_reasons,
-                  "%s, window %llu: window reasons 0x%02x, model 0x%02x", where, w,
-                  TIC_STATUS_WIN_REASONS(status), v.win_reasons);
-  ok &= TIC_CHECK(((status & TIC_STATUS_ELIGIBLE) != 0) == v.eligible,
-                  "%s, window %llu: ELIGIBLE %d, model %d", where, w,
-                  (status & TIC_STATUS_ELIGIBLE) != 0, v.eligible);
+  bool ok = check_reasons(tb, v, where);
   const uint32_t cnt = est_read(tb, TIC_REG_SNAP_CNT);
   const uint32_t gated = est_read(tb, TIC_REG_SNAP_GATED);
   ok &= TIC_CHECK(cnt == v.snap.cnt, "%s, window %llu: SNAP_CNT %u, model %u", where, w, cnt,

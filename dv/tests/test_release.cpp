@@ -28,21 +28,6 @@ WindowVerdict settled_verdict(Tb& tb, EstEnv& env) {
   return v;
 }
 
-bool check_reasons(Tb& tb, const WindowVerdict& v, const char* where) {
-  const uint32_t status = est_read(tb, TIC_REG_STATUS);
-  const unsigned long long w = v.window;
-  bool ok = TIC_CHECK(TIC_STATUS_BLK_REASONS(status) == v.blk_reasons,
-                      "%s, window %llu: block reasons 0x%02x, model 0x%02x", where, w,
-                      TIC_STATUS_BLK_REASONS(status), v.blk_reasons);
-  ok &= TIC_CHECK(TIC_STATUS_WIN_REASONS(status) == v.win_reasons,
-                  "%s, window %llu: window reasons 0x%02x, model 0x%02x", where, w,
-                  TIC_STATUS_WIN_REASONS(status), v.win_reasons);
-  ok &= TIC_CHECK(((status & TIC_STATUS_ELIGIBLE) != 0) == v.eligible,
-                  "%s, window %llu: ELIGIBLE %d, model %d", where, w,
-                  (status & TIC_STATUS_ELIGIBLE) != 0, v.eligible);
-  return ok;
-}
-
 // after a loop result the gain and skew state means lie in [-1/2, 1/2) state
 // unit and each active value rounds its state, so no active sum can exceed
 // NUM_CH / 2 in magnitude
@@ -483,16 +468,7 @@ TIC_TEST(release_loop_leakage, TIC_ALL) {
 // only because a window of 2^24 samples is too long for CI elsewhere
 TIC_TEST(release_stats_saturation_irq, TIC_CFG_SMALL) {
   EstEnv env(tb);
-  const int32_t fs = tb.sample_max();
-  tb.set_source([&tb, fs](uint64_t) {
-    Word w;
-    w.valid = true;
-    for (int l = 0; l < kLanes; ++l) {
-      const int32_t m = tb.rand_int(fs * 7 / 8, fs);
-      w.s[l] = tb.rand_bits(1) ? m : -m;
-    }
-    return w;
-  });
+  set_fullscale_source(tb);
   tb.set_cycle_limit(tb.window_cycles(24) + 3 * tb.window_cycles(12) + 100000);
   tb.reset(2);
   write_ctrl(tb, TIC_MODE_TRACKING, 0);

@@ -2,6 +2,7 @@
 #include <cstdio>
 
 #include "est_env.h"
+#include "est_usecase.h"
 #include "tic_regs.h"
 
 namespace tic {
@@ -273,16 +274,7 @@ TIC_TEST(stats_snapshot, TIC_ALL) {
 // with a full-scale stream that saturates S2 in the long window
 TIC_TEST(stats_long_window, TIC_CFG_SMALL) {
   EstEnv env(tb);
-  const int32_t fs = tb.sample_max();
-  tb.set_source([&tb, fs](uint64_t) {
-    Word w;
-    w.valid = true;
-    for (int l = 0; l < kLanes; ++l) {
-      const int32_t m = tb.rand_int(fs * 7 / 8, fs);
-      w.s[l] = (tb.rand_bits(1) ? m : -m);
-    }
-    return w;
-  });
+  set_fullscale_source(tb);
   tb.set_cycle_limit(3 * tb.window_cycles(24) + 200000);
   tb.reset();
   write_ctrl(tb, TIC_MODE_TRACKING, 0);
