@@ -256,10 +256,14 @@ DR-13 concerns the qualifier and is fixed.
      - A -1 dBFS tone with +64 LSB offset and +3% gain clips about 10% of one
        sub-ADC's samples.
      - moderate
-     - None, because the input exceeds the converter's range. The cold-start
-       tests lower the tone where a draw would clip, so this corner is not run
-       (known issue).
-     - not run
+     - None, because the input exceeds the converter's range. The other
+       cold-start tests lower the tone where a draw would clip.
+       ``converge_clipping_corner`` (perf, smallest build) runs the corner
+       with the tone at -1 dBFS: one channel overranges on 9.9% of its
+       samples and 39.6% of words carry a flag, every block is blind, no loop
+       run starts, and the spur stays at -18.2 dBFS, the uncorrected ±64 LSB
+       offsets (known issue).
+     - run, outcome listed
    * - DR-17 probe counts under gating
      - Gating leaves probe counts unequal across channels.
      - minor

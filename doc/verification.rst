@@ -132,6 +132,9 @@ builds a test is restricted to; the other tests run in all three.
      - ``review_nyquist_side``, ``review_clipping_channel`` (perf)
      - default
    * - convergence
+     - ``converge_clipping_corner`` (perf)
+     - smallest
+   * - convergence
      - ``converge_tone_sweep``, ``converge_drop``, ``converge_noise_cold``,
        ``converge_noise_cold_sched``, ``converge_noise_bands``,
        ``converge_pulsed``, ``drift``, ``hold_all``, ``review_conv_off_scale``,

@@ -1,6 +1,7 @@
 #include <cmath>
 #include <cstdio>
 #include <string>
+#include <vector>
 
 #include "est_env.h"
 #include "est_usecase.h"
@@ -156,6 +157,46 @@ TIC_TEST(converge_extreme, TIC_PERF | TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
   tone_case(tb, env, adc, random_tone(tb), "converge_extreme");
   extreme_pattern(adc);
   tone_case(tb, env, adc, coherent(0.3611, kFftSamples), "converge_extreme");
+}
+
+// the clipping corner at DATA_W 10: one sub-ADC at +64 LSB offset and +3% gain under a
+// -1 dBFS tone exceeds the converter's range. The tone is not lowered here, unlike the
+// other cold starts; the outcome is reported without a spur target, and the block must
+// agree with the model throughout.
+TIC_TEST(converge_clipping_corner, TIC_PERF | TIC_CFG_SMALL) {
+  const int nc = tb.num_ch();
+  tb.set_cycle_limit(kConvergeWords + 200000);
+  EstEnv env(tb);
+  AdcModel adc(nc, tb.data_w(), tb.seed());
+  AdcSource src(tb, adc);
+  extreme_pattern(adc);
+  const double f0 = random_tone(tb);
+  adc.clear_signal();
+  adc.add_tone(f0, std::pow(10.0, kToneDbfs / 20.0), 0.7);
+  uint64_t words = 0;
+  uint64_t ovr_words = 0;
+  std::vector<uint64_t> ovr_samples(nc, 0);
+  src.override_word = [&](uint64_t, Word& w) {
+    ++words;
+    if (w.ovr != 0) ++ovr_words;
+    for (int l = 0; l < kLanes; ++l)
+      if ((w.ovr >> l) & 1u) ++ovr_samples[l % nc];
+    return false;
+  };
+  const Outcome o = converge(tb, env, f0, "converge_clipping_corner");
+  src.override_word = nullptr;
+  const double per_ch = static_cast<double>(words) * kLanes / nc;
+  const double clip0 = static_cast<double>(ovr_samples[0]) / per_ch;
+  figure("converge_clipping_corner num_ch=%d data_w=%d f0=%.6f spur_dbfs=%.2f "
+         "ch0_overrange=%.3f overranged_words=%.3f loop_runs=%zu converged_window=%lld",
+         nc, tb.data_w(), f0, o.spur.worst_dbfs, clip0,
+         static_cast<double>(ovr_words) / static_cast<double>(words), env.runs.size(),
+         static_cast<long long>(o.converged_window));
+  TIC_CHECK(tb.data_w() == 10, "the corner is drawn at DATA_W 10, this build has %d",
+            tb.data_w());
+  TIC_CHECK(clip0 > 0.05, "channel 0 overranged on %.3f of its samples, the corner clips more",
+            clip0);
+  TIC_CHECK(o.spur.ok, "no spur figure");
 }
 
 // i_valid low on one word in ten

@@ -114,7 +114,7 @@ runs are at seed 1 and the default build unless the row says otherwise.
 | gate vectors (reset, foreground set, tracking with APB, first loop result at cycle 6,150) through the RTL | 6,147 words and 511 APB transfers match | all match | `make gates-rtl` |
 | the same in Icarus on the default build synthesized with resource sharing in its first pass, from unknown state | every control output known and every output matching for 6,161 cycles; then o_irq unknown and o_data wrong from the sharing fault in `tic_loop` | every output matches and is known after reset | `make gates-sim` |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded, each under 4 minutes | all pass | `make formal` |
-| swap proof on the uncut window counter | unbounded, 2 to 4 minutes in three runs, more than 12 in a fourth | pass | `make formal-full` |
+| swap proof on the uncut window counter | unbounded; 4 minutes on the current RTL, 2 to 4 minutes in three earlier runs, more than 12 in one | pass | `make formal-full` |
 | RTL line and branch coverage, three CI builds | 99.2% and 98.6% | 90% | `make coverage` |
 | cover points of the test plan | 45 of 45 hit | all | `make coverage` |
 | planted faults (deliberate test bugs on copies) | 34 killed, 1 proven equivalent, 2 waived of 37 | all killed or proven equivalent, at most 2 waived | `make mutants` |
@@ -148,8 +148,12 @@ figures and the reason the release estimator stays.
   test in most sub-blocks and are blind. Tones at odd multiples of
   fs/(2 NUM_CH) are blind at every NUM_CH, because the release estimator cannot
   see every mode of their images, and at NUM_CH 16 so are multiples of fs/16.
-- The cold-start tests lower the tone where a draw of +64 LSB offset and +3%
-  gain would clip, so the clipping corner at DATA_W 10 is not run.
+- A cold start whose input exceeds the converter's range does not converge.
+  At DATA_W 10 a -1 dBFS tone on a sub-ADC with +64 LSB offset and +3% gain
+  overranges 9.9% of its samples, every block is blind under the overrange
+  rule, no loop run starts and the spur stays at -18.2 dBFS (`make perf`,
+  converge_clipping_corner). The other cold-start tests lower the tone where
+  a draw would clip.
 - The design is larger than planned: 296,412 and 406,156 cells at the default and
   largest builds against about 148,000 and 187,000. `tic_diff` and `tic_stats` hold
   more than half of it, in the per-word multiplies that the throughput needs.
@@ -184,10 +188,9 @@ figures and the reason the release estimator stays.
 - A multitone whose sum or difference frequencies fall on k fs/NUM_CH biases
   gain and skew, and no blind test catches it. This was not measured again.
 - The use-case runs were made at one seed, and `make sweep` was not run.
-- The uncut swap proof finished in 2 to 4 minutes in three runs and had not
-  finished after 12 minutes in a fourth, so CI relies on `swap_window` with
-  `spacing` and the uncut proof runs under `make formal-full`. It was last run
-  before the statistics delay was wired in `tic_top`, which the proof leaves
-  out with the estimation units.
+- The uncut swap proof has finished in 2 to 4 minutes in four runs, the last
+  on the current RTL, and had not finished after 12 minutes in another, so CI
+  relies on `swap_window` with `spacing` and the uncut proof runs under
+  `make formal-full`.
 - The formal wrappers bind to internal signal names of `tic_coef`,
   `tic_ingest` and `tic_diff`, so a rename breaks the proofs.
