@@ -19,7 +19,7 @@ SLANG_PARAMS = -G NUM_CH=$(call param,1) -G DATA_W=$(call param,2) -G DIFF_TAPS=
 
 .SECONDARY:
 
-.PHONY: all lint lint-format lint-verible elab test coef sweep perf formal formal-full coverage mutants synth pnr gates gates-rtl gates-sim study clean
+.PHONY: all lint lint-format lint-verible elab elab-illegal test coef sweep perf formal formal-full coverage mutants synth pnr gates gates-rtl gates-sim study clean
 
 all: lint elab test
 
@@ -40,7 +40,22 @@ lint-verible:
 	verible-verilog-lint --rules_config=scripts/verible.rules $(RTL_SV)
 
 # elaboration with latch, loop and driver checks
-elab: $(addprefix elab-set-,$(CI_SETS))
+elab: $(addprefix elab-set-,$(CI_SETS)) elab-illegal
+
+# each parameter value outside the requirements must stop elaboration with its own message
+ILLEGAL := NUM_CH=6:NUM_CH NUM_CH=32:NUM_CH DATA_W=9:DATA_W DATA_W=15:DATA_W \
+  DIFF_TAPS=5:DIFF_TAPS DIFF_TAPS=8:DIFF_TAPS DIFF_TAPS=25:DIFF_TAPS
+
+elab-illegal:
+	@mkdir -p $(INFRA_BUILD)/elab
+	@for case in $(ILLEGAL); do \
+	  set=$${case%%:*}; name=$${case##*:}; log=$(INFRA_BUILD)/elab/illegal-$$set.log; \
+	  if slang -q -f rtl/tic.f --top tic_top -G $$set > $$log 2>&1; then \
+	    echo "elab: $$set elaborated"; exit 1; fi; \
+	  grep -q "encountered: $$name must be" $$log || \
+	    { echo "elab: $$set stopped without the $$name message"; cat $$log; exit 1; }; \
+	  echo "elab: $$set stopped: $$(grep -m1 -o "$$name must be.*" $$log)"; \
+	done
 
 elab-set-%:
 	@mkdir -p $(INFRA_BUILD)/elab

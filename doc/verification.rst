@@ -228,9 +228,10 @@ requirements.
    * - the converter model's own bandwidth spur
      - ``adc_bandwidth_spur``
 
-Two requirements have no top-level test. Parameter sets other than the three
-CI builds are run only by ``make sweep``, and no target checks that an illegal
-parameter value stops elaboration.
+Parameter sets other than the three CI builds are run by ``make sweep``,
+which CI does not run. ``make elab`` (in CI) elaborates ``tic_top`` with
+NUM_CH 6 and 32, DATA_W 9 and 15 and DIFF_TAPS 5, 8 and 25, and fails unless
+each stops elaboration with the message of its parameter.
 
 Formal proofs
 -------------
@@ -470,8 +471,8 @@ Make targets
    * - ``make perf``
      - the CI and perf tests of the three builds
    * - ``make sweep``
-     - the CI tests at the parameter sets of the sweep, after lint and
-       elaboration of each
+     - the tests not limited to a CI build, at the parameter sets of the
+       sweep, after lint and elaboration of each
    * - ``make formal``
      - the proofs ``latency``, ``spacing``, ``swap_window`` and ``regs``
    * - ``make formal-full``

@@ -51,7 +51,7 @@ ports and registers, `microarchitecture.rst`, `differentiator.rst`,
 ```
 make test       # unit and top-level tests of the three CI builds
 make lint       # Verilator -Wall, slang and Verible on the CI builds
-make elab       # Yosys elaboration with latch, loop and driver checks
+make elab       # Yosys elaboration with latch, loop and driver checks; illegal parameters must stop it
 make formal     # SymbiYosys proofs of latency, swap and register rules
 make formal-full  # the same and the swap proof on the uncut window counter
 make coverage   # line and branch coverage of rtl/ and the cover points
@@ -115,6 +115,7 @@ runs are at seed 1 and the default build unless the row says otherwise.
 | the same in Icarus on the default build synthesized with resource sharing in its first pass, from unknown state | every control output known and every output matching for 6,161 cycles; then o_irq unknown and o_data wrong from the sharing fault in `tic_loop` | every output matches and is known after reset | `make gates-sim` |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded, each under 4 minutes | all pass | `make formal` |
 | swap proof on the uncut window counter | unbounded; 4 minutes on the current RTL, 2 to 4 minutes in three earlier runs, more than 12 in one | pass | `make formal-full` |
+| lint, elaboration and the tests not limited to a CI build, at the nine parameter sets of the sweep | 51 of 51 pass at each set | all pass | `make sweep` |
 | RTL line and branch coverage, three CI builds | 99.2% and 98.6% | 90% | `make coverage` |
 | cover points of the test plan | 45 of 45 hit | all | `make coverage` |
 | planted faults (deliberate test bugs on copies) | 34 killed, 1 proven equivalent, 2 waived of 37 | all killed or proven equivalent, at most 2 waived | `make mutants` |
@@ -187,7 +188,7 @@ figures and the reason the release estimator stays.
   the skew loop absorbs, is 0.701%.
 - A multitone whose sum or difference frequencies fall on k fs/NUM_CH biases
   gain and skew, and no blind test catches it. This was not measured again.
-- The use-case runs were made at one seed, and `make sweep` was not run.
+- The use-case runs were made at one seed unless the row says otherwise.
 - The uncut swap proof has finished in 2 to 4 minutes in four runs, the last
   on the current RTL, and had not finished after 12 minutes in another, so CI
   relies on `swap_window` with `spacing` and the uncut proof runs under
