@@ -89,6 +89,7 @@ runs are at seed 1 and the default build unless the row says otherwise.
 | output against the double model, fixed coefficients | within 1 LSB | 1 LSB | `make test` (double_model) |
 | differentiator ripple at 15 taps, 0.02 to 0.40 fs | 0.699% | below 0.7% | `make coef` |
 | cold start, tone, (8, 12, 15), five tones | -91.0 to -102.1 dBFS | -72 dBFS | `make perf` (converge_tone, converge_tone_sweep) |
+| the same at seeds 2 and 3, four tones each | -97.3 to -101.4 dBFS | -72 dBFS | `make -C dv run CFG=default PERF=1 SEED=2` (converge_tone_sweep), likewise `SEED=3` |
 | cold start, tone, (8, 10, 15), four tones | -86.0 to -90.7 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (converge_tone_sweep) |
 | cold start, tone, (8, 12, 7), four tones | -90.8 to -100.2 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=12 DIFF_TAPS=7 PERF=1` (converge_tone_sweep) |
 | cold start, one channel at +max and the rest at -max, NUM_CH 8 | -98.9 and -93.4 dBFS | -72 dBFS | `make perf` (converge_extreme) |
