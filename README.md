@@ -109,11 +109,12 @@ runs are at seed 1 and the default build unless the row says otherwise.
 | cells, (8, 12, 15) and (16, 14, 23) | 296,412 and 406,156 | | `make synth` |
 | worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock | +1,236 ps (`tic_loop`) and +1,243 ps (`tic_qual`) | 0 or more | `make synth` |
 | worst input-to-output path (`i_paddr` to `o_pslverr`) | +412 and +351 ps | 0 or more | `make synth` |
-| `tic_ingest` at (8, 12, 15) routed, 36,705 cells | 0 DRC, setup +733 ps, hold +33.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_ingest` |
-| `tic_coef` at (8, 12, 15) routed, 8,091 cells | 0 DRC, setup +1,023 ps, hold +22.5 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef` |
-| `tic_regs` at (8, 12, 15) routed, 9,651 cells | 0 DRC, setup +74.7 ps, hold +52.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_regs` |
+| `tic_ingest` at (8, 12, 15) routed, 36,705 cells in synthesis | 0 DRC, setup +733 ps, hold +33.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_ingest` |
+| `tic_coef` at (8, 12, 15) routed, 8,091 cells in synthesis | 0 DRC, setup +1,023 ps, hold +22.5 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef` |
+| `tic_regs` at (8, 12, 15) routed, 6,763 cells in synthesis, 9,651 after timing repair | 0 DRC, setup +74.7 ps, hold +52.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_regs` |
+| `tic_qual` at (8, 12, 15) routed, 38,581 cells in synthesis | 0 DRC, setup +687.2 ps, hold +20.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_qual` |
 | gate vectors (reset, foreground set, tracking with APB, first loop result at cycle 6,150) through the RTL | 6,147 words and 511 APB transfers match | all match | `make gates-rtl` |
-| the same in Icarus on the default build synthesized with resource sharing in its first pass, from unknown state | every control output known and every output matching for 6,161 cycles; then o_irq unknown and o_data wrong from the sharing fault in `tic_loop` | every output matches and is known after reset | `make gates-sim` |
+| the same in Icarus on the default build of `make synth`, from unknown state | every control output known from reset on; 6,147 words (274 after the loop result) and 511 APB transfers match, 6,450 cycles | every output matches and is known after reset | `make gates-sim` (63 minutes) |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded, each under 4 minutes | all pass | `make formal` |
 | swap proof on the uncut window counter | unbounded; 4 minutes on the current RTL, 2 to 4 minutes in three earlier runs, more than 12 in one | pass | `make formal-full` |
 | lint, elaboration and the tests not limited to a CI build, at the nine parameter sets of the sweep | 51 of 51 pass at each set | all pass | `make sweep` |
@@ -174,16 +175,6 @@ figures and the reason the release estimator stays.
   after the initial pass), when the sharing fault was found, and has not been
   run again. `tic_stats` (about 77,000 cells) needs more memory than the
   machine has beside other runs and was stopped before routing.
-- `make gates` has not been run on the netlist synthesized without resource
-  sharing. The Icarus run of the earlier netlist kept every control output
-  known and matched the model for 6,161 cycles, through reset, the foreground
-  swap, the first window and the loop run, and then failed on the sharing
-  fault of `tic_loop`. That fault is what turned sharing off. In the netlist
-  synthesized without sharing, `tic_loop`, `tic_stats` and `tic_qual` were
-  each put in place of their RTL and passed the same vectors in a two-state
-  Verilator run, which is not a make target. No Icarus run from unknown state
-  covers the swap of a loop result yet, so whether `o_irq` stays known after
-  it is open.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
