@@ -94,13 +94,16 @@ runs are at seed 1 and the default build unless the row says otherwise.
 | cold start, tone, (8, 12, 7), four tones | -90.8 to -100.2 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=12 DIFF_TAPS=7 PERF=1` (converge_tone_sweep) |
 | cold start, one channel at +max and the rest at -max, NUM_CH 8 | -98.9 and -93.4 dBFS | -72 dBFS | `make perf` (converge_extreme) |
 | the same at (16, 14, 23) | -104.4 and -103.4 dBFS | -72 dBFS | `make perf` (converge_extreme) |
+| the same at seed 2, NUM_CH 8 | -100.4 and -93.5 dBFS | -72 dBFS | `make -C dv run CFG=default PERF=1 SEED=2` (converge_extreme) |
 | cold start, one word in ten invalid | -97.4 dBFS | -72 dBFS | `make perf` (converge_drop) |
 | cold start, pulsed traffic, 20% duty | -77.6 dBFS | -72 dBFS | `make perf` (converge_pulsed) |
 | noise of width fs/256, fs/64 at 0.21 fs, then probed | -88.5, -88.6 dBFS | -72 dBFS | `make perf` (converge_noise_bands) |
 | noise of width fs/16 at 0.21 fs, whole band, then probed | -58.9, -60.0 dBFS | -72 dBFS | `make perf` (converge_noise_bands) |
 | drift, 0.5 ps skew ramp and 0.2% gain over 2^25 samples | worst -78.6 dBFS in 512 blocks | -66 dBFS | `make perf` (drift) |
+| the same at seed 2 | worst -88.1 dBFS in 512 blocks | -66 dBFS | `make -C dv run CFG=default PERF=1 SEED=2` (drift) |
 | blind inputs, 18 classes, largest move (offset, gain, skew units) | 23, 4, 2 | 82, 157, 13 | `make perf` (hold_all) |
 | spur target after the blind input ends | -79.2 to -88.6 dBFS | -72 dBFS | `make perf` (hold_all) |
+| blind inputs at seed 2, largest move, then the spur after | 6, 3, 3 units, then -91.9 to -99.7 dBFS | 82, 157, 13 units, then -72 dBFS | `make -C dv run CFG=default PERF=1 SEED=2` (hold_all) |
 | tone at fs/8 and 3 fs/8 on 24 words in 128, largest move | 5, 2, 1 units, then -94.6 and -98.0 dBFS | 82, 157, 13 units, then -72 dBFS | `make perf` (hold_pulsed_tone) |
 | the same at (16, 14, 23) | 25, 3, 6 units, then -94.9 and -90.3 dBFS | 82, 157, 13 units, then -72 dBFS | `make perf` (hold_pulsed_tone) |
 | clipping channel, offset bias against a clean run | 0.00 units | 82 units | `make perf` (review_clipping_channel) |
