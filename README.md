@@ -110,6 +110,8 @@ runs are at seed 1 and the default build unless the row says otherwise.
 | worst spur when CONVERGED rises at the CONV_OFF reset value, DATA_W 10, 12, 14 | -87.3, -89.2, -92.1 dBFS | -72 dBFS | `make -C dv run CFG=custom NUM_CH=8 DATA_W=10 DIFF_TAPS=15 PERF=1` (review_conv_off_scale), likewise 12 and 14 |
 | tones at 0.401 and 0.4105 fs, cold start | -99.8 and -98.5 dBFS | -72 dBFS | `make perf` (review_nyquist_edge) |
 | cells, (8, 12, 15) and (16, 14, 23) | 296,412 and 406,156 | | `make synth` |
+| cells per unit, (8, 12, 15) | `tic_diff` 81,646, `tic_stats` 77,405, `tic_loop` 46,520, `tic_ingest` 36,200, `tic_qual` 39,334 (20,119 of them its sub-block test), `tic_coef` 8,091, `tic_regs` 7,198 | | `make synth` |
+| cells per unit, (16, 14, 23) | `tic_diff` 110,766, `tic_stats` 103,113, `tic_loop` 65,625, `tic_ingest` 45,889, `tic_qual` 50,098 (28,981 of them its sub-block test), `tic_coef` 16,318, `tic_regs` 14,329 | | `make synth` |
 | worst register-to-register setup slack at 3.0 ns, WC corner, ideal clock | +1,236 ps (`tic_loop`) and +1,243 ps (`tic_qual`) | 0 or more | `make synth` |
 | worst input-to-output path (`i_paddr` to `o_pslverr`) | +412 and +351 ps | 0 or more | `make synth` |
 | `tic_ingest` at (8, 12, 15) routed, 36,705 cells in synthesis | 0 DRC, setup +733 ps, hold +33.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_ingest` |
