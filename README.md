@@ -118,6 +118,7 @@ runs are at seed 1 and the default build unless the row says otherwise.
 | `tic_coef` at (8, 12, 15) routed, 8,091 cells in synthesis | 0 DRC, setup +1,023 ps, hold +22.5 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_coef` |
 | `tic_regs` at (8, 12, 15) routed, 6,763 cells in synthesis, 9,651 after timing repair | 0 DRC, setup +74.7 ps, hold +52.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_regs` |
 | `tic_qual` at (8, 12, 15) routed, 38,581 cells in synthesis | 0 DRC, setup +687.2 ps, hold +20.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_qual` |
+| `tic_loop` at (8, 12, 15) routed, 46,468 cells in synthesis | 0 DRC, setup +413.4 ps, hold +29.7 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_loop` |
 | `tic_diff` at (4, 12, 7), 61,166 cells in synthesis, after global routing (not detail-routed) | setup +532.4 ps, hold +17.7 ps, no overflow | 0 DRC, no negative slack | `make pnr UNIT=tic_diff UNIT_PARAMS=4-12-7`, global-route step |
 | `tic_stats` at (8, 12, 15), 76,222 cells in synthesis, after global routing (not detail-routed) | setup +1,178.2 ps, hold +25.3 ps, no overflow | 0 DRC, no negative slack | `make pnr UNIT=tic_stats`, global-route step |
 | gate vectors (reset, foreground set, tracking with APB, first loop result at cycle 6,150) through the RTL | 6,147 words and 511 APB transfers match | all match | `make gates-rtl` |
