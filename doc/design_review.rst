@@ -88,9 +88,8 @@ First review
      - serious
      - Statistics on 13-bit samples, layout unit by unit.
      - ``make synth`` (default and largest build), ``make pnr`` per unit:
-       five of the seven units routed at the default build; ``tic_diff`` (at
-       reduced size) and ``tic_stats`` run through global routing only
-       (known issue)
+       six of the seven units routed, ``tic_diff`` at reduced size;
+       ``tic_stats`` run through global routing only (known issue)
    * - DR-10 differentiator tree depth
      - At 23 taps, six levels of carry-propagate adders take 6.6 ns against
        5.5 ns in two stages.

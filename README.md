@@ -119,7 +119,7 @@ runs are at seed 1 and the default build unless the row says otherwise.
 | `tic_regs` at (8, 12, 15) routed, 6,763 cells in synthesis, 9,651 after timing repair | 0 DRC, setup +74.7 ps, hold +52.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_regs` |
 | `tic_qual` at (8, 12, 15) routed, 38,581 cells in synthesis | 0 DRC, setup +687.2 ps, hold +20.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_qual` |
 | `tic_loop` at (8, 12, 15) routed, 46,468 cells in synthesis | 0 DRC, setup +413.4 ps, hold +29.7 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_loop` |
-| `tic_diff` at (4, 12, 7), 61,166 cells in synthesis, after global routing (not detail-routed) | setup +532.4 ps, hold +17.7 ps, no overflow | 0 DRC, no negative slack | `make pnr UNIT=tic_diff UNIT_PARAMS=4-12-7`, global-route step |
+| `tic_diff` at (4, 12, 7) routed, 61,166 cells in synthesis | 0 DRC, setup +551.9 ps, hold +21.2 ps | 0 DRC, no negative slack | `make pnr UNIT=tic_diff UNIT_PARAMS=4-12-7` |
 | `tic_stats` at (8, 12, 15), 76,222 cells in synthesis, after global routing (not detail-routed) | setup +1,178.2 ps, hold +25.3 ps, no overflow | 0 DRC, no negative slack | `make pnr UNIT=tic_stats`, global-route step |
 | gate vectors (reset, foreground set, tracking with APB, first loop result at cycle 6,150) through the RTL | 6,147 words and 511 APB transfers match | all match | `make gates-rtl` |
 | the same in Icarus on the default build of `make synth`, from unknown state | every control output known from reset on; 6,147 words (274 after the loop result) and 511 APB transfers match, 6,450 cycles | every output matches and is known after reset | `make gates-sim` (63 minutes) |
@@ -172,20 +172,16 @@ figures and the reason the release estimator stays.
   sub-block squares are made in two passes. The statistics delay still
   carries the 16-bit output where the 13-bit rounded sample would do (about
   1,000 flip-flops at the default build).
-- `tic_diff` and `tic_stats` are not routed. Both ran through placement,
-  clock tree and global routing with no congestion overflow, but not
-  through detailed routing, which takes 10 to 14 GB for a unit of 40,000
-  cells here and runs for one to two hours, one unit at a time. `tic_diff`
-  at (4, 12, 7) (61,166 cells in synthesis) reaches setup +532.4 ps and hold
-  +17.7 ps after global routing; its worst path runs from `i_act_skew`
-  through the skew multiply, and the window-start tag bit at that stage is
-  not on a failing path, so it was not duplicated. Its two detailed-routing
-  runs at (8, 12, 7) ran out of memory once and were stopped once.
-  `tic_stats` (76,222 cells) reaches setup +1,178.2 ps and hold +25.3 ps
-  after global routing; its two earlier runs were stopped before routing for
-  memory. The figures are from the global-route step of `make pnr UNIT=tic_diff
-  UNIT_PARAMS=4-12-7` and `make pnr UNIT=tic_stats`, which were not run to
-  the end.
+- `tic_stats` is not routed. It ran through placement, clock tree and
+  global routing with no congestion overflow and reaches setup +1,178.2 ps
+  and hold +25.3 ps there (76,222 cells in synthesis; the global-route step
+  of `make pnr UNIT=tic_stats`, which was not run to the end). Detailed
+  routing took 19 GB for the 61,166 cells of `tic_diff` with seven threads,
+  more than the machine can give `tic_stats`, and its two earlier runs were
+  stopped before routing for memory. `tic_diff` is routed at reduced size
+  (4, 12, 7); its worst path runs from `i_act_skew` through the skew
+  multiply, and the window-start tag bit is not on a failing path, so it
+  was not duplicated.
 - `tic_ingest`, `tic_coef` and `tic_regs` were routed from netlists
   synthesized while resource sharing was on. Each unit's netlist is the same
   file byte for byte with and without `-noshare` (the flow's synthesis step
