@@ -145,10 +145,10 @@ gates: synth-set-8-12-15
 	$(MAKE) gates-rtl
 	$(MAKE) gates-sim
 
-$(GATE_BUILD)/vectors.txt: dv/gate/gen_vectors.cpp dv/model/tic_model_dp.cpp dv/model/tic_model_est.cpp
+$(GATE_BUILD)/vectors.txt: dv/gate/gen_vectors.cpp dv/model/tic_model_dp.cpp dv/model/tic_model_est.cpp dv/model/tic_model_spectral.cpp
 	@mkdir -p $(GATE_BUILD)
 	g++ -O2 -std=c++17 -Idv/tb -Idv/model -Iinclude -o $(GATE_BUILD)/gen_vectors \
-	  dv/gate/gen_vectors.cpp dv/tb/adc_model.cpp dv/model/tic_model_dp.cpp dv/model/tic_model_est.cpp
+	  dv/gate/gen_vectors.cpp dv/tb/adc_model.cpp dv/model/tic_model_dp.cpp dv/model/tic_model_est.cpp dv/model/tic_model_spectral.cpp
 	cd $(GATE_BUILD) && { ./gen_vectors vectors.txt || { rm -f vectors.txt; exit 1; }; }
 
 # the same vectors through the RTL first, a quick check of the vectors themselves

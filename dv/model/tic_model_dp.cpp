@@ -3,6 +3,7 @@
 #include <cstdlib>
 
 #include "tic_diff_coef.h"
+#include "tic_est_regs.h"
 #include "tic_regs.h"
 
 namespace tic {
@@ -13,6 +14,10 @@ constexpr int32_t kZMin = -(1 << 17);
 constexpr int32_t kZMax = (1 << 17) - 1;
 constexpr int32_t kYMin = -32768;
 constexpr int32_t kYMax = 32767;
+
+// the estimator completes its first block 4,160 word slots after the first window start,
+// so its counters are known before that
+constexpr uint64_t kEstQuietCycles = 4096;
 
 // a sticky bit stays uncertain while an event is this close to a clear or a read
 constexpr int64_t kEventSlack = 16;
@@ -137,6 +142,8 @@ void DpModel::reset_state() {
   rho_nyq_th_ = 55706;
   gate_max_ = 128;
   min_fill_ = 16;
+  est_cfg_ = TIC_EST_CFG_RESET;
+  est_sched_ = TIC_EST_SCHED_RESET;
   irq_en_ = 0;
   fg_ = CoefSet(num_ch_);
   active_ = CoefSet(num_ch_);
@@ -200,6 +207,10 @@ RegKind DpModel::decode(uint32_t addr) const {
     case TIC_REG_SNAP_INFO:
     case TIC_REG_SNAP_GATED:
     case TIC_REG_STATUS:
+    case TIC_REG_EST_EPOCH:
+    case TIC_REG_EST_USED:
+    case TIC_REG_EST_DROP:
+    case TIC_REG_EST_HELD:
       return RegKind::kRo;
     case TIC_REG_CTRL:
     case TIC_REG_WINDOW:
@@ -215,6 +226,8 @@ RegKind DpModel::decode(uint32_t addr) const {
     case TIC_REG_GATE_MAX:
     case TIC_REG_MIN_FILL:
     case TIC_REG_IRQ_EN:
+    case TIC_REG_EST_CFG:
+    case TIC_REG_EST_SCHED:
       return RegKind::kRw;
     case TIC_REG_APPLY:
       return RegKind::kW1s;
@@ -269,6 +282,10 @@ uint32_t DpModel::reset_value(uint32_t addr) const {
       return 128;
     case TIC_REG_MIN_FILL:
       return 16;
+    case TIC_REG_EST_CFG:
+      return TIC_EST_CFG_RESET;
+    case TIC_REG_EST_SCHED:
+      return TIC_EST_SCHED_RESET;
     default:
       return 0;
   }
@@ -319,6 +336,16 @@ uint32_t DpModel::read_reg(uint32_t addr, uint32_t* known) const {
       return min_fill_;
     case TIC_REG_IRQ_EN:
       return irq_en_;
+    case TIC_REG_EST_CFG:
+      return est_cfg_;
+    case TIC_REG_EST_SCHED:
+      return est_sched_;
+    case TIC_REG_EST_EPOCH:
+    case TIC_REG_EST_USED:
+    case TIC_REG_EST_DROP:
+    case TIC_REG_EST_HELD:
+      if (since_reset_ >= kEstQuietCycles) *known = 0;
+      return 0;
     case TIC_REG_EPOCH:
       if (!epoch_known_) *known = 0;
       return static_cast<uint32_t>(epoch_);
@@ -348,6 +375,7 @@ uint32_t DpModel::read_reg(uint32_t addr, uint32_t* known) const {
       // loop clamps and freeze need tracking, statistics saturation a window
       // far longer than any test here
       *known = tracking_seen_ ? ~0x1Fu : 0xFFFFFFFFu;
+      if (since_reset_ >= kEstQuietCycles) *known &= ~TIC_SM_EST_SAT;
       return 0;
     case TIC_REG_IRQ_STATUS:
       *known = (sticky_known(irq_sat_, now) & TIC_IRQ_SATURATION) | ~0x7u;
@@ -441,6 +469,13 @@ bool DpModel::write_reg(uint32_t addr, uint32_t data, uint8_t strb) {
       return false;
     case TIC_REG_IRQ_EN:
       irq_en_ = merged & 0x7u;
+      return false;
+    case TIC_REG_EST_CFG:
+      est_cfg_ = merged & TIC_EST_CFG_MASK;
+      return false;
+    case TIC_REG_EST_SCHED:
+      if (TIC_EST_SCHED_CONV_EPOCHS(merged) == 0) return true;
+      est_sched_ = merged & TIC_EST_SCHED_MASK;
       return false;
     default:
       break;

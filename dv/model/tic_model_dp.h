@@ -173,6 +173,7 @@ class DpModel {
   uint32_t conv_off_ = 0, conv_gain_ = 0, conv_skew_ = 0, conv_win_ = 0;
   uint32_t pow_min_ = 0, tone_th_ = 0, rho_dc_th_ = 0, rho_nyq_th_ = 0;
   uint32_t gate_max_ = 0, min_fill_ = 0;
+  uint32_t est_cfg_ = 0, est_sched_ = 0;
   uint32_t irq_en_ = 0;
   CoefSet fg_;
   CoefSet active_;

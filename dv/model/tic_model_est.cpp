@@ -67,8 +67,10 @@ StatsModel::StatsModel(int num_ch) : num_ch_(num_ch), ch_log2_(log2_of(num_ch)) 
 
 void StatsModel::reset() {
   const QualCfg keep = qual;
+  const bool keep_events_flag = keep_events;
   *this = StatsModel(num_ch_);
   qual = keep;
+  keep_events = keep_events_flag;
 }
 
 int StatsModel::s_of(int16_t y) {
@@ -236,6 +238,20 @@ void StatsModel::process(const Slot& prev, const Slot& cur, const Slot& next) {
   if (word.valid && word.ovr != 0) ++blk_ovr_words_;
   if (slot_ % sub_slots == 0) blk_sub_reasons_ |= sub_reasons(cur.sub);
 
+  if (keep_events) {
+    StatsEvent ev;
+    ev.block = blk_index_;
+    ev.wstart = word.wstart;
+    ev.restart = word.restart;
+    ev.valid = word.valid;
+    ev.accepted = accept;
+    ev.bypass = word.bypass;
+    ev.ovr = word.ovr;
+    for (int lane = 0; lane < est::kLanes; ++lane)
+      ev.s[lane] = static_cast<int16_t>(s_of(word.data[lane]));
+    events.push_back(ev);
+  }
+
   if (accept) {
     ++blk_cnt_;
     for (int lane = 0; lane < est::kLanes; ++lane) {
@@ -270,6 +286,13 @@ void StatsModel::close_block() {
   b.pass = own == 0;
   b.reasons = own | blk_sub_reasons_;
   blocks.push_back(b);
+  if (keep_events) {
+    StatsEvent ev;
+    ev.block_end = true;
+    ev.block = b.index;
+    ev.pass = b.pass;
+    events.push_back(ev);
+  }
   win_blk_reasons_ |= b.reasons;
   blk_ = Sums();
   blk_cnt_ = 0;
@@ -363,13 +386,16 @@ LoopModel::LoopModel(int num_ch, int data_w)
 
 void LoopModel::reset() {
   quiet_count_ = 0;
+  gs_quiet_count_ = 0;
+  updates_ = 0;
+  held_ = 0;
   converged_ = false;
 }
 
 int64_t LoopModel::rec(int64_t n) { return ((int64_t{1} << 47) - 1) / n; }
 
 LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCfg& cfg,
-                       unsigned enables) {
+                       unsigned enables, const EpochInput* epoch) {
   const int nc = num_ch_;
   const int lc = ch_log2_;
   LoopRun r;
@@ -383,10 +409,8 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   for (int c = 0; c < nc; ++c) w2 |= snap.sums.s2[c] > 0 ? snap.sums.s2[c] : 0;
   const int l = w2 > 0 ? lead(w2) : 0;
 
+  // channel means and the offset step
   i128 f[est::kMaxCh] = {};
-  i128 e[est::kMaxCh] = {};
-  i128 a[est::kMaxCh] = {};
-
   if (!t.void_window) {
     const int en = lead(n);
     const i128 rn = rec(static_cast<int64_t>(norm(n)));
@@ -394,95 +418,47 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
     const int em = (span + 1) >> 1;
     const int p = 2 * em - span;
     const int sa = en + em - 23;
-    const int sb = l - 23;
     t.em = em;
     t.p = p;
     t.rn = static_cast<int64_t>(rn);
-
-    // channel statistics
-    i128 m[est::kMaxCh];
-    i128 pc[est::kMaxCh];
-    i128 cc[est::kMaxCh];
-    i128 q[est::kMaxCh];
-    i128 xc[est::kMaxCh];
+    const int so = 21 + static_cast<int>(cfg.ko) - em - data_w_;
     for (int c = 0; c < nc; ++c) {
       const i128 s1m = sat(sh(snap.sums.s1[c], sa), 25);
-      m[c] = sat(rnd(s1m * rn, 23), 25);
-      const i128 s2m = sh(snap.sums.s2[c] > 0 ? snap.sums.s2[c] : 0, sb);
-      const i128 xm = sat(sh(snap.sums.x[c], sb), 25);
-      q[c] = sh(s2m * rn, p);
-      xc[c] = sh(xm * rn, p);
-    }
-    i128 psum = 0;
-    i128 csum = 0;
-    for (int c = 0; c < nc; ++c) {
-      pc[c] = q[c] - m[c] * m[c];
-      cc[c] = xc[c] - m[c] * m[(c + 1) % nc];
-      psum += pc[c];
-      csum += cc[c];
-      t.m[c] = static_cast<int64_t>(m[c]);
-      t.pc[c] = static_cast<int64_t>(pc[c]);
-      t.cc[c] = static_cast<int64_t>(cc[c]);
-    }
-    const i128 pbar = sh(psum, lc);
-    const i128 cbar = sh(csum, lc);
-    t.pbar = static_cast<int64_t>(pbar);
-    t.cbar = static_cast<int64_t>(cbar);
-
-    // offset step
-    const int so = 21 + static_cast<int>(cfg.ko) - em - data_w_;
-    for (int c = 0; c < nc; ++c) f[c] = sat(rnd(m[c], so), 25);
-
-    if (pbar > 0) {
-      const int sc = lead(pbar) - 22;
-      const i128 pn = sh(pbar, sc);
-      const i128 cn = sat(sh(cbar, sc), 25);
-      i128 pnc[est::kMaxCh];
-      i128 cnc[est::kMaxCh];
-      for (int c = 0; c < nc; ++c) {
-        pnc[c] = sat(sh(pc[c], sc), 25);
-        cnc[c] = sat(sh(cc[c], sc), 25);
-      }
-      const i128 rp = rec(static_cast<int64_t>(2 * pn));
-      const i128 dc = pn - cn;
-      t.pn = static_cast<int64_t>(pn);
-      t.cn = static_cast<int64_t>(cn);
-      t.rp = static_cast<int64_t>(rp);
-
-      for (int c = 0; c < nc; ++c) e[c] = sat(rnd((pnc[c] - pn) * rp, 19), 27);
-
-      if (dc > 0) {
-        const i128 qq = pn * dc;
-        const int ld = lead(qq);
-        const i128 rd = rec(static_cast<int64_t>(norm(qq)));
-        t.ld = ld;
-        t.rd = static_cast<int64_t>(rd);
-        i128 u[est::kMaxCh];
-        for (int j = 0; j < nc; ++j) {
-          const i128 num = cnc[j] * (2 * pn) - cn * (pnc[j] + pnc[(j + 1) % nc]);
-          const i128 v = sat(sh(num, ld - 25), 26);
-          u[j] = rnd(v * rd, 24);
-        }
-        i128 tc[est::kMaxCh];
-        tc[0] = 0;
-        i128 tsum = 0;
-        for (int c = 1; c < nc; ++c) tc[c] = tc[c - 1] - u[c - 1];
-        for (int c = 0; c < nc; ++c) tsum += tc[c];
-        const i128 tmean = rnd(tsum, lc);
-        for (int c = 0; c < nc; ++c) a[c] = tc[c] - tmean;
-      }
+      const i128 m = sat(rnd(s1m * rn, 23), 25);
+      t.m[c] = static_cast<int64_t>(m);
+      f[c] = sat(rnd(m, so), 25);
     }
   }
+
+  // gain and skew estimates of a run that ends an epoch
+  int64_t ge[est::kMaxCh] = {};
+  int64_t te[est::kMaxCh] = {};
+  t.ends_epoch = epoch != nullptr && epoch->ends;
+  if (t.ends_epoch && !epoch->first) {
+    unsigned held = 0;
+    for (int k = 0; k < nc / 2; ++k) {
+      const spectral::ModeEst m = spectral::solve_mode(epoch->sums[k], static_cast<int>(cfg.hold_log2));
+      if (m.held) held |= 1u << k;
+      t.modes.push_back(m);
+    }
+    held_ = held;
+    t.held = held;
+    t.gs_update = held != (1u << (nc / 2)) - 1;
+    if (t.gs_update) spectral::channel_estimates(t.modes, nc, ge, te);
+  }
+  const bool cold_phase = updates_ < cfg.n_cold;
+  t.kg = cold_phase ? cfg.kg_cold : cfg.kg;
+  t.ks = cold_phase ? cfg.ks_cold : cfg.ks;
   for (int c = 0; c < nc; ++c) {
     t.f[c] = static_cast<int64_t>(f[c]);
-    t.e[c] = static_cast<int64_t>(e[c]);
-    t.a[c] = static_cast<int64_t>(a[c]);
+    t.e[c] = ge[c];
+    t.a[c] = te[c];
   }
 
   // update
   const bool en_off = enables & 1u;
-  const bool en_gain = enables & 2u;
-  const bool en_skew = enables & 4u;
+  const bool en_gain = (enables & 2u) && t.gs_update;
+  const bool en_skew = (enables & 4u) && t.gs_update;
   const i128 lim_off = static_cast<i128>(est::kOffClamp) << 10;
   const i128 lim_gain = static_cast<i128>(est::kGainClamp) << 10;
   const i128 lim_skew = static_cast<i128>(est::kSkewClamp) << 10;
@@ -496,8 +472,8 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   i128 ksum = 0;
   for (int c = 0; c < nc; ++c) {
     const i128 o2 = leak(state.off[c] + f[c]);
-    const i128 g2 = leak(state.gain[c] - rnd(e[c], static_cast<int>(cfg.kg)));
-    const i128 k2 = leak(state.skew[c] + rnd(a[c], static_cast<int>(cfg.ks)));
+    const i128 g2 = leak(state.gain[c] - rnd(ge[c], static_cast<int>(t.kg)));
+    const i128 k2 = leak(state.skew[c] + rnd(te[c], static_cast<int>(t.ks)));
     o3[c] = clamp_abs(o2, lim_off);
     g3[c] = clamp_abs(g2, lim_gain);
     k3[c] = clamp_abs(k2, lim_skew);
@@ -511,6 +487,7 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   const i128 kmean = rnd(ksum, lc);
 
   bool quiet = true;
+  bool gs_quiet = true;
   for (int c = 0; c < nc; ++c) {
     r.result.off[c] = en_off ? static_cast<int64_t>(o3[c]) : state.off[c];
     r.result.gain[c] = en_gain ? static_cast<int64_t>(g3[c] - gmean) : state.gain[c];
@@ -518,21 +495,239 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
     if (en_off && abs128(static_cast<i128>(r.result.off[c]) - state.off[c]) >= cfg.conv_off)
       quiet = false;
     if (en_gain && abs128(static_cast<i128>(r.result.gain[c]) - state.gain[c]) >= cfg.conv_gain)
-      quiet = false;
+      gs_quiet = false;
     if (en_skew && abs128(static_cast<i128>(r.result.skew[c]) - state.skew[c]) >= cfg.conv_skew)
-      quiet = false;
+      gs_quiet = false;
   }
 
-  // convergence
+  // convergence: offset over runs, gain and skew over the epochs that give an update
   if (quiet) {
     if (quiet_count_ < 255) ++quiet_count_;
   } else {
     quiet_count_ = 0;
   }
-  converged_ = quiet && quiet_count_ >= cfg.conv_windows;
+  if (t.gs_update) {
+    if (gs_quiet) {
+      if (gs_quiet_count_ < 255) ++gs_quiet_count_;
+    } else {
+      gs_quiet_count_ = 0;
+    }
+    if (updates_ < 255) ++updates_;
+  }
+  converged_ = quiet && quiet_count_ >= cfg.conv_windows && gs_quiet_count_ >= cfg.conv_epochs;
   r.quiet = quiet;
+  r.gs_quiet = gs_quiet;
   r.converged = converged_;
   return r;
+}
+
+// spectral path
+
+namespace {
+
+constexpr uint64_t kCaptureSlots = 2048;
+constexpr uint64_t kBlockWords = 32;
+constexpr uint64_t kPassStart = 2048;
+constexpr uint64_t kPassEnd = 4096;
+constexpr uint32_t kFirstEpochBlocks = 16;
+
+enum DropReason { kDropGated, kDropBlind, kDropWindowEnd, kDropRestart, kDropEpoch };
+
+}  // namespace
+
+SpectralPath::SpectralPath(int num_ch)
+    : num_ch_(num_ch),
+      modes_(num_ch / 2),
+      win_(num_ch / 2, spectral::ModeSums{}),
+      epoch_(num_ch / 2, spectral::ModeSums{}) {}
+
+void SpectralPath::reset() {
+  const uint64_t keep_form = form_slots;
+  const uint64_t keep_completion = completion_slots;
+  *this = SpectralPath(num_ch_);
+  form_slots = keep_form;
+  completion_slots = keep_completion;
+}
+
+void SpectralPath::clear_window() {
+  win_.assign(modes_, spectral::ModeSums{});
+  win_blocks_ = 0;
+}
+
+void SpectralPath::clear_epoch() {
+  epoch_.assign(modes_, spectral::ModeSums{});
+  epoch_blocks_ = 0;
+}
+
+bool SpectralPath::blind_block(uint64_t index) const {
+  for (const auto& q : qual_)
+    if (q.first == index) return !q.second;
+  return true;
+}
+
+bool SpectralPath::pass_running() const {
+  for (const Block& b : flight_)
+    if (b.pass_run && slot_ >= b.cap + kPassStart && slot_ < b.cap + kPassEnd) return true;
+  return false;
+}
+
+void SpectralPath::request_form() {
+  form_pending_ = true;
+  if (!pass_running()) start_form();
+}
+
+void SpectralPath::start_form() {
+  form_pending_ = false;
+  forming_ = true;
+  form_end_ = slot_ + form_slots;
+  spectral::form_weights(p_, num_ch_, static_cast<int>(floor_log2_), r_next_);
+  for (uint64_t& v : p_) v = 0;
+  p_blocks_ = 0;
+}
+
+void SpectralPath::push(const StatsEvent& e) {
+  if (e.block_end) {
+    qual_.emplace_back(e.block, e.pass);
+    while (qual_.size() > 1024) qual_.pop_front();
+    return;
+  }
+  if (e.wstart) started_ = true;
+  if (!started_) return;
+  word(e);
+  ++slot_;
+}
+
+void SpectralPath::word(const StatsEvent& e) {
+  const uint64_t t = slot_;
+
+  // weights in force once forming is complete; a pass that ran at the epoch end held it off
+  if (forming_ && t >= form_end_) {
+    forming_ = false;
+    for (int f = 0; f < 256; ++f) r_[f] = r_next_[f];
+  }
+  if (form_pending_ && !pass_running()) start_form();
+
+  if (e.wstart) {
+    if (t != 0) verdict_pending_ = true;
+    if (e.restart) {
+      clear_window();
+      clear_epoch();
+      clear_epoch_next_ = false;
+      for (Block& b : flight_) b.doomed_restart = true;
+    }
+  }
+
+  // capture
+  if (t % kCaptureSlots == 0 && !forming_ && !form_pending_) {
+    Block b;
+    b.cap = t;
+    b.s.assign(spectral::kNb, 0);
+    flight_.push_back(b);
+  }
+  for (Block& b : flight_) {
+    if (t < b.cap || t >= b.cap + kBlockWords) continue;
+    const uint64_t w = t - b.cap;
+    for (int l = 0; l < est::kLanes; ++l) b.s[16 * w + l] = e.s[l];
+    if (!e.accepted || e.bypass) b.gated = true;
+    if (w == 0) b.qblock = e.block;
+    if (w == kBlockWords - 1) b.y = spectral::transform(b.s.data());
+  }
+
+  // cross-spectral pass, P at its end
+  for (Block& b : flight_) {
+    if (t == b.cap + kPassStart) {
+      b.pass_run = !forming_ && !form_pending_;
+      b.blind = blind_block(b.qblock);
+      b.p_add = b.pass_run && !b.gated && !b.blind;
+      if (b.pass_run) b.sums = spectral::block_sums(b.y, r_, num_ch_);
+    }
+    if (b.pass_run && t + 1 == b.cap + kPassEnd && b.p_add) {
+      spectral::power_add(p_, b.y);
+      ++p_blocks_;
+      ++p_blocks_total;
+    }
+  }
+
+  // completion
+  while (!flight_.empty() && flight_.front().cap + completion_slots <= t) {
+    const Block b = flight_.front();
+    flight_.pop_front();
+    ++completions;
+    int reason = -1;
+    if (b.gated)
+      reason = kDropGated;
+    else if (b.blind)
+      reason = kDropBlind;
+    else if (b.doomed_restart)
+      reason = kDropRestart;
+    else if (b.doomed_epoch || !b.pass_run)
+      reason = kDropEpoch;
+    else if (verdict_pending_)
+      reason = kDropWindowEnd;
+    if (reason >= 0) {
+      ++drop_reason[reason];
+      if (dropped_ != 0xFFFFFFFFu) ++dropped_;
+      continue;
+    }
+    if (first_epoch_) continue;
+    for (int k = 0; k < modes_; ++k) {
+      const spectral::ModeSums& x = b.sums[k];
+      spectral::ModeSums& acc = win_[k];
+      acc.ure = spectral::fold(acc.ure, x.ure, b.y.exp, &sat_seen_);
+      acc.uim = spectral::fold(acc.uim, x.uim, b.y.exp, &sat_seen_);
+      acc.vre = spectral::fold(acc.vre, x.vre, b.y.exp, &sat_seen_);
+      acc.vim = spectral::fold(acc.vim, x.vim, b.y.exp, &sat_seen_);
+      acc.s0 = spectral::fold(acc.s0, x.s0, b.y.exp, &sat_seen_);
+      acc.s1 = spectral::fold(acc.s1, x.s1, b.y.exp, &sat_seen_);
+      acc.s2 = spectral::fold(acc.s2, x.s2, b.y.exp, &sat_seen_);
+    }
+    ++win_blocks_;
+  }
+}
+
+EpochInput SpectralPath::verdict(bool eligible, bool cold, const EstCfg& cfg) {
+  EpochInput out;
+  verdict_pending_ = false;
+  if (clear_epoch_next_) {
+    clear_epoch();
+    clear_epoch_next_ = false;
+  }
+
+  if (first_epoch_) {
+    clear_window();
+    if (p_blocks_ < kFirstEpochBlocks) return out;
+    first_epoch_ = false;
+    out.ends = true;
+    out.first = true;
+  } else {
+    if (eligible) {
+      for (int k = 0; k < modes_; ++k) {
+        spectral::ModeSums& acc = epoch_[k];
+        const spectral::ModeSums& x = win_[k];
+        acc.ure = spectral::add_sat(acc.ure, x.ure, &sat_seen_);
+        acc.uim = spectral::add_sat(acc.uim, x.uim, &sat_seen_);
+        acc.vre = spectral::add_sat(acc.vre, x.vre, &sat_seen_);
+        acc.vim = spectral::add_sat(acc.vim, x.vim, &sat_seen_);
+        acc.s0 = spectral::add_sat(acc.s0, x.s0, &sat_seen_);
+        acc.s1 = spectral::add_sat(acc.s1, x.s1, &sat_seen_);
+        acc.s2 = spectral::add_sat(acc.s2, x.s2, &sat_seen_);
+      }
+      epoch_blocks_ += win_blocks_;
+    }
+    clear_window();
+    const unsigned lg = cold ? cfg.est_cold_log2 : cfg.est_log2;
+    if (!eligible || epoch_blocks_ < (uint64_t{1} << lg)) return out;
+    out.ends = true;
+    out.sums = epoch_;
+    clear_epoch_next_ = true;
+  }
+
+  // epoch end: blocks in flight dropped, weights formed, P cleared
+  for (Block& b : flight_) b.doomed_epoch = true;
+  floor_log2_ = cfg.floor_log2;
+  request_form();
+  ++epochs_;
+  return out;
 }
 
 // coefficient banks
@@ -545,10 +740,13 @@ void CoefModel::reset() {
   epoch = 0;
   result_pending_ = false;
   cancelled_ = false;
+  shadow_restart_ = false;
+  last_restart_ = false;
 }
 
-void CoefModel::post_result(const CoefBank& shadow) {
+void CoefModel::post_result(const CoefBank& shadow, bool restart) {
   shadow_ = shadow;
+  shadow_restart_ = restart;
   result_pending_ = true;
   cancelled_ = false;
 }
@@ -556,6 +754,7 @@ void CoefModel::post_result(const CoefBank& shadow) {
 CoefModel::SwapKind CoefModel::window_start(bool apply_pending, bool tracking,
                                             const CoefBank& fg) {
   SwapKind kind = kNone;
+  last_restart_ = false;
   if (apply_pending) {
     for (int c = 0; c < num_ch_; ++c) {
       active.off[c] = fg.off[c];
@@ -566,6 +765,7 @@ CoefModel::SwapKind CoefModel::window_start(bool apply_pending, bool tracking,
       state.skew[c] = fg.skew[c] * 1024;
     }
     kind = kApply;
+    last_restart_ = true;
   } else if (result_pending_ && tracking && !cancelled_) {
     state = shadow_;
     for (int c = 0; c < num_ch_; ++c) {
@@ -574,6 +774,7 @@ CoefModel::SwapKind CoefModel::window_start(bool apply_pending, bool tracking,
       active.skew[c] = active_of(shadow_.skew[c]);
     }
     kind = kResult;
+    last_restart_ = shadow_restart_;
   }
   result_pending_ = false;
   cancelled_ = false;

@@ -5,6 +5,8 @@
 #include <deque>
 #include <vector>
 
+#include "tic_model_spectral.h"
+
 namespace tic {
 
 namespace est {
@@ -59,12 +61,25 @@ struct LoopCfg {
   uint32_t conv_gain = 1024;
   uint32_t conv_skew = 256;
   uint32_t conv_windows = 8;
+  unsigned kg_cold = 1;
+  unsigned ks_cold = 1;
+  unsigned n_cold = 4;
+  unsigned conv_epochs = 3;
+  unsigned hold_log2 = 8;
+};
+
+// estimator settings that the spectral path samples
+struct EstCfg {
+  unsigned est_log2 = 6;
+  unsigned est_cold_log2 = 4;
+  unsigned floor_log2 = 10;
 };
 
 // a word slot as it leaves the datapath, with the tag it took at the head
 struct EstWord {
   bool valid = false;
   bool wstart = false;
+  bool restart = false;  // the swap of this window start changed gain or skew
   bool bypass = false;
   bool apply = false;
   bool tracking = false;
@@ -89,6 +104,21 @@ struct BlockVerdict {
   unsigned reasons = 0;     // block and sub-block reasons, as STATUS reports them
   bool pass = false;        // block tests only
   QualCfg cfg;              // thresholds sampled at the block's first word
+};
+
+// the statistics stream as the spectral path sees it: a word slot of a window, or the
+// verdict of a qualifier block once its last word has been summed
+struct StatsEvent {
+  bool block_end = false;
+  uint64_t block = 0;  // qualifier block of the word, or the block judged
+  bool pass = false;   // block_end only
+  bool wstart = false;
+  bool restart = false;
+  bool valid = false;
+  bool accepted = false;
+  bool bypass = false;
+  uint16_t ovr = 0;
+  int16_t s[est::kLanes] = {};
 };
 
 struct SubBlockVerdict {
@@ -120,6 +150,7 @@ struct WindowVerdict {
 struct HeadTag {
   bool valid = false;
   bool wstart = false;
+  bool restart = false;
   bool bypass = false;
   bool apply = false;
   bool tracking = false;
@@ -165,6 +196,10 @@ class StatsModel {
   bool acc_sat_event() const { return acc_sat_seen_; }
 
   std::deque<SubBlockVerdict> sub_blocks;
+
+  // filled only while keep_events is set
+  bool keep_events = false;
+  std::deque<StatsEvent> events;
 
   static int s_of(int16_t y);
   unsigned judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_words,
@@ -246,6 +281,13 @@ struct CoefBank {
   int64_t skew[est::kMaxCh] = {};
 };
 
+// what the spectral path hands to a run: whether it ends an epoch, and the epoch sums
+struct EpochInput {
+  bool ends = false;
+  bool first = false;
+  std::vector<spectral::ModeSums> sums;  // modes 1 .. NUM_CH / 2
+};
+
 // internals of one run, for debugging a mismatch
 struct LoopTrace {
   bool void_window = false;
@@ -254,24 +296,22 @@ struct LoopTrace {
   int p = 0;
   int64_t rn = 0;
   int64_t m[est::kMaxCh] = {};
-  int64_t pc[est::kMaxCh] = {};
-  int64_t cc[est::kMaxCh] = {};
-  int64_t pbar = 0;
-  int64_t cbar = 0;
-  int64_t pn = 0;
-  int64_t cn = 0;
-  int64_t rp = 0;
-  int64_t rd = 0;
-  int ld = 0;
   int64_t f[est::kMaxCh] = {};
-  int64_t e[est::kMaxCh] = {};
-  int64_t a[est::kMaxCh] = {};
+  int64_t e[est::kMaxCh] = {};  // ge_c of the spectral estimate, 0 when the run has none
+  int64_t a[est::kMaxCh] = {};  // te_c
+  bool ends_epoch = false;
+  bool gs_update = false;       // an epoch with at least one mode not held
+  unsigned held = 0;            // bit k - 1 for mode k
+  unsigned kg = 0;              // steps used for gain and skew
+  unsigned ks = 0;
+  std::vector<spectral::ModeEst> modes;
 };
 
 struct LoopRun {
   CoefBank result;     // shadow values in loop-state units
   unsigned clamp_hit = 0;
-  bool quiet = false;
+  bool quiet = false;     // offset
+  bool gs_quiet = false;  // gain and skew, meaningful when trace.gs_update
   bool converged = false;
   LoopTrace trace;
 };
@@ -281,9 +321,18 @@ class LoopModel {
  public:
   LoopModel(int num_ch, int data_w);
   void reset();
-  LoopRun run(const Snapshot& snap, const CoefBank& state, const LoopCfg& cfg, unsigned enables);
+  // epoch is null or has ends false for a run that does not end an estimator epoch
+  LoopRun run(const Snapshot& snap, const CoefBank& state, const LoopCfg& cfg, unsigned enables,
+              const EpochInput* epoch = nullptr);
   bool converged() const { return converged_; }
   unsigned quiet_count() const { return quiet_count_; }
+  unsigned gs_quiet_count() const { return gs_quiet_count_; }
+  // the step schedule is in its cold phase
+  bool cold(const LoopCfg& cfg) const { return updates_ < cfg.n_cold; }
+  unsigned updates() const { return updates_; }
+  // an override or the mode away from tracking: the cold phase starts again
+  void restart_schedule() { updates_ = 0; }
+  unsigned held() const { return held_; }
 
   static int64_t rec(int64_t n);
 
@@ -292,7 +341,92 @@ class LoopModel {
   int ch_log2_;
   int data_w_;
   unsigned quiet_count_ = 0;
+  unsigned gs_quiet_count_ = 0;
+  unsigned updates_ = 0;
+  unsigned held_ = 0;
   bool converged_ = false;
+};
+
+// the spectral path of the statistics in word slots of the statistics stream: captures,
+// transforms, drop rules, P and the weights, window and epoch sums
+class SpectralPath {
+ public:
+  explicit SpectralPath(int num_ch);
+  void reset();
+  void push(const StatsEvent& e);
+  // the verdict on the window that ended last, in its own cycle
+  EpochInput verdict(bool eligible, bool cold, const EstCfg& cfg);
+
+  uint32_t epochs() const { return epochs_; }
+  // blocks folded into the epoch, or added to P in the first epoch
+  uint32_t used() const {
+    return static_cast<uint32_t>((first_epoch_ ? p_blocks_ : epoch_blocks_) & 0xFFFF);
+  }
+  bool first_epoch() const { return first_epoch_; }
+  uint32_t dropped() const { return dropped_; }
+  bool sat_seen() const { return sat_seen_; }
+  uint64_t slot() const { return slot_; }
+  bool forming() const { return forming_ || form_pending_; }
+
+  // slots from a weight forming start to the new weights in force
+  uint64_t form_slots = 5000;
+  // slots from a capture start to its completion
+  uint64_t completion_slots = 4160;
+
+  // drops by reason, for the tests: gated, blind, window end, restart, epoch end
+  uint64_t drop_reason[5] = {};
+  uint64_t completions = 0;
+  uint64_t p_blocks_total = 0;
+
+ private:
+  struct Block {
+    uint64_t cap = 0;
+    uint64_t qblock = 0;
+    bool gated = false;
+    bool blind = false;
+    bool doomed_restart = false;
+    bool doomed_epoch = false;
+    bool pass_run = false;
+    bool p_add = false;
+    std::vector<int32_t> s;
+    spectral::Spectrum y{};
+    std::vector<spectral::ModeSums> sums;
+  };
+
+  void word(const StatsEvent& e);
+  void clear_window();
+  void clear_epoch();
+  void request_form();
+  void start_form();
+  bool pass_running() const;
+  bool blind_block(uint64_t index) const;
+
+  int num_ch_;
+  int modes_;
+  bool started_ = false;
+  uint64_t slot_ = 0;
+  std::deque<Block> flight_;
+  std::deque<std::pair<uint64_t, bool>> qual_;  // recent block verdicts
+
+  uint64_t p_[256] = {};
+  uint16_t r_[256] = {};
+  uint16_t r_next_[256] = {};
+  uint32_t p_blocks_ = 0;
+  bool first_epoch_ = true;
+  bool forming_ = false;
+  bool form_pending_ = false;
+  uint64_t form_end_ = 0;
+  unsigned floor_log2_ = 10;
+
+  bool verdict_pending_ = false;
+  bool clear_epoch_next_ = false;
+  std::vector<spectral::ModeSums> win_;
+  std::vector<spectral::ModeSums> epoch_;
+  uint64_t win_blocks_ = 0;
+  uint64_t epoch_blocks_ = 0;
+  uint32_t epochs_ = 0;
+  uint32_t dropped_ = 0;
+  bool sat_seen_ = false;
 };
 
 // coefficient banks and the swap rules at each window start
@@ -304,8 +438,10 @@ class CoefModel {
   enum SwapKind { kNone = 0, kApply = 1, kResult = 2 };
   // decision in the first cycle of a window, with the registers in force in that cycle
   SwapKind window_start(bool apply_pending, bool tracking, const CoefBank& fg);
-  // a result reaches the shadow bank
-  void post_result(const CoefBank& shadow);
+  // a result reaches the shadow bank; restart when it carries a gain or skew update
+  void post_result(const CoefBank& shadow, bool restart = false);
+  // the last swap took an override or a result with a gain or skew update
+  bool last_restart() const { return last_restart_; }
   // the mode left tracking or a recorded enable was cleared since the engine started
   void cancel() { cancelled_ = true; }
   bool result_pending() const { return result_pending_; }
@@ -320,6 +456,8 @@ class CoefModel {
   int num_ch_;
   bool result_pending_ = false;
   bool cancelled_ = false;
+  bool shadow_restart_ = false;
+  bool last_restart_ = false;
   CoefBank shadow_;
 };
 

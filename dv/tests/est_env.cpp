@@ -9,6 +9,7 @@
 #include <cstring>
 #include <string>
 
+#include "tic_est_regs.h"
 #include "tic_model_dp.h"
 #include "tic_regs.h"
 
@@ -55,9 +56,11 @@ int32_t sign_of(uint32_t v, int width) {
 EstEnv::EstEnv(Tb& tb)
     : head(tb.num_ch()),
       stats(tb.num_ch()),
+      spectral(tb.num_ch()),
       loop(tb.num_ch(), tb.data_w()),
       coef(tb.num_ch()),
       tb_(tb) {
+  stats.keep_events = true;
   reset_shadow();
   observer_ = tb_.add_observer([this](const CycleIo& io) { observe(io); });
 }
@@ -71,6 +74,9 @@ void EstEnv::reset_shadow() {
   conv_[0] = conv_off_reset(tb_.data_w());
   for (int i = 1; i < 4; ++i) conv_[i] = kConvRest[i - 1];
   for (int i = 0; i < 6; ++i) qual_[i] = kQualReset[i];
+  est_cfg_ = TIC_EST_CFG_RESET;
+  est_sched_ = TIC_EST_SCHED_RESET;
+  pending_epoch_ = EpochInput();
   for (auto& f : fg_) f.assign(tb_.num_ch(), 0);
   stats.qual = QualCfg();
   engine_watch_ = false;
@@ -91,6 +97,19 @@ LoopCfg EstEnv::loop_cfg() const {
   c.conv_gain = conv_[1];
   c.conv_skew = conv_[2];
   c.conv_windows = conv_[3];
+  c.kg_cold = TIC_EST_SCHED_KG_COLD(est_sched_);
+  c.ks_cold = TIC_EST_SCHED_KS_COLD(est_sched_);
+  c.n_cold = TIC_EST_SCHED_N_COLD(est_sched_);
+  c.conv_epochs = TIC_EST_SCHED_CONV_EPOCHS(est_sched_);
+  c.hold_log2 = TIC_EST_CFG_HOLD_LOG2(est_cfg_);
+  return c;
+}
+
+EstCfg EstEnv::est_cfg() const {
+  EstCfg c;
+  c.est_log2 = TIC_EST_CFG_EST_LOG2(est_cfg_);
+  c.est_cold_log2 = TIC_EST_CFG_COLD_LOG2(est_cfg_);
+  c.floor_log2 = TIC_EST_CFG_FLOOR_LOG2(est_cfg_);
   return c;
 }
 
@@ -109,7 +128,9 @@ void EstEnv::observe(const CycleIo& io) {
     reset_shadow();
     head.reset();
     stats.reset();
+    spectral.reset();
     loop.reset();
+    epoch_ends.clear();
     coef.reset();
     runs.clear();
     swaps.clear();
@@ -138,9 +159,13 @@ void EstEnv::observe(const CycleIo& io) {
       s.state = coef.state;
       s.epoch = coef.epoch;
       swaps.push_back(s);
+      if (kind == CoefModel::kApply) loop.restart_schedule();
     }
   }
-  const HeadTag tag = head.step(io.in.valid, mode(), win_log2());
+  // the cold phase starts again once the mode returns to tracking
+  if (mode() != TIC_MODE_TRACKING) loop.restart_schedule();
+  HeadTag tag = head.step(io.in.valid, mode(), win_log2());
+  if (position == 0) tag.restart = coef.last_restart();
   if (!swaps.empty() && swaps.back().cycle == io.cycle) swaps.back().window = tag.window;
   pipe_.push_back(tag);
   const HeadTag out = pipe_.front();
@@ -155,12 +180,15 @@ void EstEnv::observe(const CycleIo& io) {
   EstWord w;
   w.valid = out.valid;
   w.wstart = out.wstart;
+  w.restart = out.restart;
   w.bypass = out.bypass;
   w.apply = out.apply;
   w.tracking = out.tracking;
   for (int l = 0; l < est::kLanes; ++l) w.data[l] = static_cast<int16_t>(io.out.y[l]);
   w.ovr = io.out.ovr;
   stats.push(w, out.win_log2);
+  for (const StatsEvent& e : stats.events) spectral.push(e);
+  stats.events.clear();
   for (const WindowVerdict& v : stats.windows) judged_.push_back(v);
   stats.windows.clear();
   while (stats.blocks.size() > 4096) stats.blocks.pop_front();
@@ -170,8 +198,21 @@ void EstEnv::observe(const CycleIo& io) {
   if (position == verdict_offset()) {
     while (!judged_.empty() && judged_.front().window + 1 < tag.window) judged_.pop_front();
     if (!judged_.empty() && judged_.front().window + 1 == tag.window) {
-      verdicts.push_back(judged_.front());
-      if (!judged_.front().eligible) judged_.pop_front();
+      const WindowVerdict& v = judged_.front();
+      verdicts.push_back(v);
+      const LoopCfg cfg = loop_cfg();
+      const bool cold = loop.cold(cfg);
+      pending_epoch_ = spectral.verdict(v.eligible, cold, est_cfg());
+      if (pending_epoch_.ends) {
+        EpochEnd e;
+        e.window = v.window;
+        e.cycle = io.cycle;
+        e.first = pending_epoch_.first;
+        e.cold = cold;
+        e.count = spectral.epochs();
+        epoch_ends.push_back(e);
+      }
+      if (!v.eligible) judged_.pop_front();
     }
   }
   if (position == start_offset() && !judged_.empty() && judged_.front().window + 1 == tag.window) {
@@ -191,8 +232,12 @@ void EstEnv::start_engine(const WindowVerdict& v, uint64_t verdict_cycle) {
   r.window = v.window;
   r.cycle = verdict_cycle;
   r.state_before = coef.state;
-  r.run = loop.run(v.snap, coef.state, loop_cfg(), loop_en());
-  coef.post_result(r.run.result);
+  r.run = loop.run(v.snap, coef.state, loop_cfg(), loop_en(), &pending_epoch_);
+  r.ends_epoch = pending_epoch_.ends;
+  r.first_epoch = pending_epoch_.first;
+  r.est_epoch = spectral.epochs();
+  pending_epoch_ = EpochInput();
+  coef.post_result(r.run.result, r.run.trace.gs_update && (loop_en() & 6u) != 0);
   runs.push_back(r);
   engine_en_ = loop_en();
   engine_watch_ = true;
@@ -218,6 +263,12 @@ void EstEnv::write_done(const ApbPins& pins, bool slverr, uint64_t cycle) {
     if (!illegal) window_ = v;
   } else if (addr == TIC_REG_STEP) {
     step_ = merge(step_, data, strb) & 0x1F0F0F0Fu;
+  } else if (addr == TIC_REG_EST_CFG) {
+    est_cfg_ = merge(est_cfg_, data, strb) & TIC_EST_CFG_MASK;
+  } else if (addr == TIC_REG_EST_SCHED) {
+    const uint32_t v = merge(est_sched_, data, strb) & TIC_EST_SCHED_MASK;
+    illegal = TIC_EST_SCHED_CONV_EPOCHS(v) == 0;
+    if (!illegal) est_sched_ = v;
   } else {
     known = false;
     for (int i = 0; i < 4; ++i) {

@@ -27,10 +27,12 @@ class EstEnv {
   unsigned loop_en() const { return (ctrl_ >> 4) & 7u; }
   unsigned win_log2() const { return window_ & 0x1Fu; }
   LoopCfg loop_cfg() const;
+  EstCfg est_cfg() const;
   CoefBank fg_bank() const;
 
   HeadModel head;
   StatsModel stats;
+  SpectralPath spectral;
   LoopModel loop;
   CoefModel coef;
 
@@ -39,7 +41,19 @@ class EstEnv {
     uint64_t cycle = 0;    // cycle of the verdict in the model
     LoopRun run;
     CoefBank state_before;
+    bool ends_epoch = false;
+    bool first_epoch = false;
+    uint32_t est_epoch = 0;  // EST_EPOCH after the verdict
   };
+  // every verdict that ended an estimator epoch, eligible or not
+  struct EpochEnd {
+    uint64_t window = 0;
+    uint64_t cycle = 0;
+    bool first = false;
+    bool cold = false;
+    uint32_t count = 0;  // EST_EPOCH after it
+  };
+  std::deque<EpochEnd> epoch_ends;
   struct Swap {
     uint64_t cycle = 0;
     uint64_t window = 0;
@@ -75,6 +89,9 @@ class EstEnv {
   uint32_t window_ = 0;
   uint32_t step_ = 0;
   uint32_t conv_[4] = {};
+  uint32_t est_cfg_ = 0;
+  uint32_t est_sched_ = 0;
+  EpochInput pending_epoch_;
   uint32_t qual_[6] = {};
   std::vector<uint32_t> fg_[3];
   unsigned engine_en_ = 0;

@@ -8,7 +8,7 @@ RTL := -y rtl -f rtl/tic.f
 VERILATOR_FLAGS := -Wno-fatal
 PARAM_FLAGS = -GNUM_CH=$(call param,1) -GDATA_W=$(call param,2)
 BENCH_FLAGS = -I$(ROOT)/dv/model -I$(ROOT)/dv/unit -DTIC_NUM_CH=$(call param,1) -DTIC_DATA_W=$(call param,2)
-BENCH_SOURCES = $(ROOT)/dv/model/tic_model_est.cpp
+BENCH_SOURCES = $(ROOT)/dv/model/tic_model_est.cpp $(ROOT)/dv/model/tic_model_spectral.cpp
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../unit.mk
 

@@ -1,0 +1,433 @@
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "adc_model.h"
+#include "tic_est_regs.h"
+#include "tic_model_dp.h"
+#include "tic_model_est.h"
+#include "tic_regs.h"
+
+namespace {
+
+constexpr int kLatency = 12;
+constexpr int kLanes = 16;
+constexpr uint64_t kFftSamples = 65536;
+
+struct Options {
+  int num_ch = 8;
+  int data_w = 12;
+  int diff_taps = 15;
+  uint64_t seed = 1;
+  unsigned win_log2 = 12;
+  double noise_lo = 0.0;
+  double noise_hi = 0.0;
+  double tone = 0.0;
+  double tone2 = 0.0;
+  uint64_t samples = uint64_t{1} << 24;
+  uint64_t completion = 4160;
+  int kg_cold = -1, ks_cold = -1, n_cold = -1, kg = -1, ks = -1;
+  int est_log2 = -1, est_cold_log2 = -1;
+  bool trace = false;
+  std::string name = "case";
+  std::string out_dir = ".";
+  std::string spur = "dv/scripts/spur.py";
+  uint64_t override_at = 0;  // cycle of an override with random foreground values
+};
+
+tic::CoefSet coef_set(const tic::CoefBank& bank, int nc) {
+  tic::CoefSet set(nc);
+  for (int c = 0; c < nc; ++c) {
+    set.off[c] = static_cast<int32_t>(bank.off[c]);
+    set.gain[c] = static_cast<int32_t>(bank.gain[c]);
+    set.skew[c] = static_cast<int32_t>(bank.skew[c]);
+  }
+  return set;
+}
+
+double coherent(double freq, uint64_t n) {
+  long bin = std::lround(freq * static_cast<double>(n));
+  if (bin % 2 == 0) bin += 1;
+  return static_cast<double>(bin) / static_cast<double>(n);
+}
+
+class Loop {
+ public:
+  explicit Loop(const Options& o)
+      : o_(o),
+        dp_(o.num_ch, o.data_w, o.diff_taps),
+        adc_(o.num_ch, o.data_w, o.seed),
+        head_(o.num_ch),
+        stats_(o.num_ch),
+        spectral_(o.num_ch),
+        loop_(o.num_ch, o.data_w),
+        coef_(o.num_ch) {
+    stats_.keep_events = true;
+    spectral_.completion_slots = o.completion;
+    est_cfg_ = TIC_EST_CFG_RESET;
+    est_sched_ = TIC_EST_SCHED_RESET;
+  }
+
+  tic::AdcModel& adc() { return adc_; }
+  tic::SpectralPath& spectral() { return spectral_; }
+  tic::LoopModel& loop() { return loop_; }
+  tic::CoefModel& coef() { return coef_; }
+  uint64_t cycle() const { return cycle_; }
+  int results = 0;
+  int updates = 0;
+  std::vector<int16_t>* sink = nullptr;
+
+  void step(tic::DpIn in) {
+    int32_t codes[kLanes];
+    uint16_t ovr = 0;
+    adc_.next_word(codes, &ovr);
+    in.valid = in.rst_n;
+    for (int l = 0; l < kLanes; ++l) in.x[l] = codes[l];
+    in.ovr = in.valid ? ovr : 0;
+    if (!in.rst_n) reset_est();
+
+    const uint64_t position = head_.count();
+    bool resync = false;
+    if (in.rst_n && position == 0) {
+      const tic::CoefModel::SwapKind kind =
+          coef_.window_start(head_.apply_pending(), mode() == TIC_MODE_TRACKING, fg_);
+      if (kind == tic::CoefModel::kApply) loop_.restart_schedule();
+      if (kind == tic::CoefModel::kResult) ++results;
+      resync = mode() == TIC_MODE_TRACKING && kind != tic::CoefModel::kApply;
+      if (resync) dp_.set_active(coef_set(coef_.active, o_.num_ch), coef_.epoch);
+    }
+    const tic::DpOut out = dp_.step(in);
+    if (resync) dp_.set_active(coef_set(coef_.active, o_.num_ch), coef_.epoch);
+    if (out.apb_done) last_ = out;
+    if (in.rst_n) estimate(in, out, position);
+    if (in.rst_n && out.apb_done && in.pwrite && !out.pslverr) shadow(in.paddr, in.pwdata);
+    if (sink && out.valid)
+      for (int l = 0; l < kLanes; ++l) sink->push_back(static_cast<int16_t>(out.y[l]));
+    ++cycle_;
+  }
+
+  void idle(uint64_t n, bool rst_n = true) {
+    for (uint64_t i = 0; i < n; ++i) {
+      tic::DpIn in;
+      in.rst_n = rst_n;
+      step(in);
+    }
+  }
+
+  void write(uint32_t addr, uint32_t data) {
+    tic::DpIn in;
+    in.psel = true;
+    in.pwrite = true;
+    in.paddr = addr;
+    in.pwdata = data;
+    in.pstrb = 0xF;
+    step(in);
+    in.penable = true;
+    step(in);
+  }
+
+  unsigned mode() const { return ctrl_ & 3u; }
+
+ private:
+  unsigned loop_en() const { return (ctrl_ >> 4) & 7u; }
+
+  tic::LoopCfg loop_cfg() const {
+    tic::LoopCfg c;
+    c.ko = step_ & 0xF;
+    c.kg = (step_ >> 8) & 0xF;
+    c.ks = (step_ >> 16) & 0xF;
+    c.kl = (step_ >> 24) & 0x1F;
+    c.conv_off = tic::conv_off_reset(o_.data_w);
+    c.conv_gain = 32768;
+    c.conv_skew = 4096;
+    c.conv_windows = 48;
+    c.kg_cold = TIC_EST_SCHED_KG_COLD(est_sched_);
+    c.ks_cold = TIC_EST_SCHED_KS_COLD(est_sched_);
+    c.n_cold = TIC_EST_SCHED_N_COLD(est_sched_);
+    c.conv_epochs = TIC_EST_SCHED_CONV_EPOCHS(est_sched_);
+    c.hold_log2 = TIC_EST_CFG_HOLD_LOG2(est_cfg_);
+    return c;
+  }
+
+  tic::EstCfg est_cfg() const {
+    tic::EstCfg c;
+    c.est_log2 = TIC_EST_CFG_EST_LOG2(est_cfg_);
+    c.est_cold_log2 = TIC_EST_CFG_COLD_LOG2(est_cfg_);
+    c.floor_log2 = TIC_EST_CFG_FLOOR_LOG2(est_cfg_);
+    return c;
+  }
+
+  void reset_est() {
+    head_.reset();
+    stats_.reset();
+    spectral_.reset();
+    loop_.reset();
+    coef_.reset();
+    pipe_.assign(kLatency, tic::HeadTag());
+    judged_.clear();
+    ctrl_ = 0x70;
+    step_ = 0x00040404;
+    fg_ = tic::CoefBank();
+    est_cfg_ = TIC_EST_CFG_RESET;
+    est_sched_ = TIC_EST_SCHED_RESET;
+    win_log2_ = 12;
+  }
+
+  void estimate(const tic::DpIn& in, const tic::DpOut& o, uint64_t position) {
+    if (mode() != TIC_MODE_TRACKING) loop_.restart_schedule();
+    tic::HeadTag tag = head_.step(in.valid, mode(), win_log2_);
+    if (position == 0) tag.restart = coef_.last_restart();
+    pipe_.push_back(tag);
+    const tic::HeadTag w_tag = pipe_.front();
+    pipe_.pop_front();
+
+    tic::EstWord w;
+    w.valid = w_tag.valid;
+    w.wstart = w_tag.wstart;
+    w.restart = w_tag.restart;
+    w.bypass = w_tag.bypass;
+    w.apply = w_tag.apply;
+    w.tracking = w_tag.tracking;
+    for (int l = 0; l < kLanes; ++l) w.data[l] = static_cast<int16_t>(o.y[l]);
+    w.ovr = o.ovr;
+    stats_.push(w, w_tag.win_log2);
+    for (const tic::StatsEvent& e : stats_.events) spectral_.push(e);
+    stats_.events.clear();
+    for (const tic::WindowVerdict& v : stats_.windows) judged_.push_back(v);
+    stats_.windows.clear();
+    while (stats_.blocks.size() > 64) stats_.blocks.pop_front();
+    while (stats_.sub_blocks.size() > 1024) stats_.sub_blocks.pop_front();
+
+    const uint64_t nc = static_cast<uint64_t>(o_.num_ch);
+    const uint64_t verdict = 16 * nc + 2 * nc + 52;
+    if (position == verdict) {
+      while (!judged_.empty() && judged_.front().window + 1 < tag.window) judged_.pop_front();
+      if (!judged_.empty() && judged_.front().window + 1 == tag.window) {
+        const tic::WindowVerdict& v = judged_.front();
+        const bool cold = loop_.cold(loop_cfg());
+        epoch_ = spectral_.verdict(v.eligible, cold, est_cfg());
+        if (o_.trace && epoch_.ends)
+          std::printf("TRACE cycle=%" PRIu64 " epoch_end=%u first=%d cold=%d eligible=%d drops=%u\n",
+                      cycle_, spectral_.epochs(), epoch_.first, cold, v.eligible,
+                      spectral_.dropped());
+        if (!v.eligible) judged_.pop_front();
+      }
+    }
+    if (position == verdict + 1 && !judged_.empty() && judged_.front().window + 1 == tag.window) {
+      const tic::LoopRun run =
+          loop_.run(judged_.front().snap, coef_.state, loop_cfg(), loop_en(), &epoch_);
+      if (run.trace.gs_update) {
+        ++updates;
+        if (o_.trace) {
+          int64_t gmax = 0, tmax = 0;
+          for (int c = 0; c < o_.num_ch; ++c) {
+            gmax = std::max<int64_t>(gmax, std::llabs(run.trace.e[c]));
+            tmax = std::max<int64_t>(tmax, std::llabs(run.trace.a[c]));
+          }
+          std::printf("TRACE cycle=%" PRIu64 " update=%d held=0x%x kg=%u ks=%u max_ge=%lld max_te=%lld\n",
+                      cycle_, updates, run.trace.held, run.trace.kg, run.trace.ks,
+                      static_cast<long long>(gmax), static_cast<long long>(tmax));
+        }
+      }
+      coef_.post_result(run.result, run.trace.gs_update && (loop_en() & 6u) != 0);
+      engine_en_ = loop_en();
+      engine_watch_ = true;
+      epoch_ = tic::EpochInput();
+      judged_.pop_front();
+    }
+    if (engine_watch_ && coef_.result_pending() && mode() != TIC_MODE_TRACKING) coef_.cancel();
+  }
+
+  void shadow(uint32_t addr, uint32_t data) {
+    auto sx = [](uint32_t v, int width) {
+      const uint32_t m = 1u << (width - 1);
+      return static_cast<int32_t>(((v & ((1u << width) - 1u)) ^ m) - m);
+    };
+    if (addr == TIC_REG_CTRL) {
+      ctrl_ = data & 0x73u;
+    } else if (addr == TIC_REG_APPLY) {
+      if (data & 1u) head_.request_apply();
+    } else if (addr == TIC_REG_WINDOW) {
+      win_log2_ = data & 0x1Fu;
+    } else if (addr == TIC_REG_STEP) {
+      step_ = data & 0x1F0F0F0Fu;
+    } else if (addr == TIC_REG_EST_CFG) {
+      est_cfg_ = data & TIC_EST_CFG_MASK;
+    } else if (addr == TIC_REG_EST_SCHED) {
+      est_sched_ = data & TIC_EST_SCHED_MASK;
+    } else if ((addr & ~0x3Fu) == TIC_REG_FG_OFF(0)) {
+      fg_.off[(addr & 0x3Fu) / 4] = sx(data, 14);
+    } else if ((addr & ~0x3Fu) == TIC_REG_FG_GAIN(0)) {
+      fg_.gain[(addr & 0x3Fu) / 4] = sx(data, 16);
+    } else if ((addr & ~0x3Fu) == TIC_REG_FG_SKEW(0)) {
+      fg_.skew[(addr & 0x3Fu) / 4] = sx(data, 13);
+    }
+  }
+
+  Options o_;
+  tic::DpModel dp_;
+  tic::AdcModel adc_;
+  tic::HeadModel head_;
+  tic::StatsModel stats_;
+  tic::SpectralPath spectral_;
+  tic::LoopModel loop_;
+  tic::CoefModel coef_;
+  std::deque<tic::HeadTag> pipe_;
+  std::deque<tic::WindowVerdict> judged_;
+  tic::EpochInput epoch_;
+  uint32_t ctrl_ = 0x70;
+  uint32_t step_ = 0x00040404;
+  uint32_t est_cfg_ = 0;
+  uint32_t est_sched_ = 0;
+  unsigned win_log2_ = 12;
+  tic::CoefBank fg_;
+  unsigned engine_en_ = 0;
+  bool engine_watch_ = false;
+  tic::DpOut last_{};
+  uint64_t cycle_ = 0;
+};
+
+double spur_of(Loop& lp, const Options& o, double f0, const std::string& tag) {
+  std::vector<int16_t> samples;
+  lp.sink = &samples;
+  while (samples.size() < kFftSamples) lp.idle(1);
+  lp.sink = nullptr;
+  samples.resize(kFftSamples);
+  const std::string bin = o.out_dir + "/" + o.name + "_" + tag + ".bin";
+  FILE* f = std::fopen(bin.c_str(), "wb");
+  if (!f) return 0.0;
+  std::fwrite(samples.data(), sizeof(int16_t), samples.size(), f);
+  std::fclose(f);
+  char cmd[4096];
+  std::snprintf(cmd, sizeof cmd, "python3 '%s' '%s' --num-ch %d --f0 %.12f --block 0", o.spur.c_str(),
+                bin.c_str(), o.num_ch, f0);
+  FILE* p = popen(cmd, "r");
+  char line[8192] = {};
+  double worst = 0.0;
+  if (p) {
+    if (std::fgets(line, sizeof line, p)) std::sscanf(line, "SPUR worst_dbfs=%lf", &worst);
+    pclose(p);
+  }
+  std::remove(bin.c_str());
+  return worst;
+}
+
+double amplitude(int data_w) {
+  const double fs = std::ldexp(1.0, data_w - 1);
+  const double headroom = (fs - 64.0 - 4.0) / 1.03 / fs;
+  return std::min(std::pow(10.0, -1.0 / 20.0), headroom);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options o;
+  for (int i = 1; i < argc; ++i) {
+    const std::string a = argv[i];
+    auto next = [&]() { return std::string(i + 1 < argc ? argv[++i] : ""); };
+    if (a == "--num-ch") o.num_ch = std::stoi(next());
+    else if (a == "--data-w") o.data_w = std::stoi(next());
+    else if (a == "--taps") o.diff_taps = std::stoi(next());
+    else if (a == "--seed") o.seed = std::stoull(next());
+    else if (a == "--win-log2") o.win_log2 = std::stoul(next());
+    else if (a == "--noise") std::sscanf(next().c_str(), "%lf,%lf", &o.noise_lo, &o.noise_hi);
+    else if (a == "--tone") o.tone = std::stod(next());
+    else if (a == "--samples") o.samples = std::stoull(next());
+    else if (a == "--completion") o.completion = std::stoull(next());
+    else if (a == "--kg-cold") o.kg_cold = std::stoi(next());
+    else if (a == "--ks-cold") o.ks_cold = std::stoi(next());
+    else if (a == "--n-cold") o.n_cold = std::stoi(next());
+    else if (a == "--kg") o.kg = std::stoi(next());
+    else if (a == "--ks") o.ks = std::stoi(next());
+    else if (a == "--est-log2") o.est_log2 = std::stoi(next());
+    else if (a == "--est-cold-log2") o.est_cold_log2 = std::stoi(next());
+    else if (a == "--name") o.name = next();
+    else if (a == "--out") o.out_dir = next();
+    else if (a == "--spur") o.spur = next();
+    else if (a == "--trace") o.trace = true;
+    else {
+      std::fprintf(stderr, "unknown option %s\n", a.c_str());
+      return 2;
+    }
+  }
+
+  Loop lp(o);
+  tic::AdcModel& adc = lp.adc();
+  adc.randomize(64.0, 0.03, 0.005);
+  const double amp = amplitude(o.data_w);
+  if (o.tone > 0.0)
+    adc.add_tone(o.tone, amp, 0.3);
+  else
+    adc.add_noise_band(o.noise_lo, o.noise_hi, 0.25, 200);
+  adc.commit();
+
+  lp.idle(4, false);
+  uint32_t cfg = TIC_EST_CFG_RESET;
+  uint32_t sched = TIC_EST_SCHED_RESET;
+  if (o.est_log2 >= 0) cfg = (cfg & ~TIC_EST_LOG2(0xF)) | TIC_EST_LOG2(o.est_log2);
+  if (o.est_cold_log2 >= 0) cfg = (cfg & ~TIC_EST_COLD_LOG2(0xF)) | TIC_EST_COLD_LOG2(o.est_cold_log2);
+  if (o.kg_cold >= 0) sched = (sched & ~TIC_EST_KG_COLD(3)) | TIC_EST_KG_COLD(o.kg_cold);
+  if (o.ks_cold >= 0) sched = (sched & ~TIC_EST_KS_COLD(3)) | TIC_EST_KS_COLD(o.ks_cold);
+  if (o.n_cold >= 0) sched = (sched & ~TIC_EST_N_COLD(0xF)) | TIC_EST_N_COLD(o.n_cold);
+  lp.write(TIC_REG_EST_CFG, cfg);
+  lp.write(TIC_REG_EST_SCHED, sched);
+  lp.write(TIC_REG_STEP, TIC_STEP_KO(4) | TIC_STEP_KG(o.kg >= 0 ? o.kg : 4) |
+                             TIC_STEP_KS(o.ks >= 0 ? o.ks : 4));
+  lp.write(TIC_REG_WINDOW, o.win_log2);
+  lp.write(TIC_REG_CTRL, TIC_MODE_TRACKING | TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN);
+  const uint64_t start = lp.cycle();
+  const uint64_t words = o.samples / kLanes;
+  while (lp.cycle() - start < words - kFftSamples / kLanes) lp.idle(1);
+
+  const tic::SpectralPath& sp = lp.spectral();
+  std::printf("RESULT %s num_ch=%d seed=%llu epochs=%u updates=%d results=%d used_now=%u dropped=%u "
+              "completions=%llu drop_gated=%llu drop_blind=%llu drop_window_end=%llu "
+              "drop_restart=%llu drop_epoch=%llu p_blocks=%llu converged=%d\n",
+              o.name.c_str(), o.num_ch, static_cast<unsigned long long>(o.seed), sp.epochs(),
+              lp.updates, lp.results, sp.used(), sp.dropped(),
+              static_cast<unsigned long long>(sp.completions),
+              static_cast<unsigned long long>(sp.drop_reason[0]),
+              static_cast<unsigned long long>(sp.drop_reason[1]),
+              static_cast<unsigned long long>(sp.drop_reason[2]),
+              static_cast<unsigned long long>(sp.drop_reason[3]),
+              static_cast<unsigned long long>(sp.drop_reason[4]),
+              static_cast<unsigned long long>(sp.p_blocks_total), lp.loop().converged());
+
+  if (o.tone > 0.0) {
+    const double s = spur_of(lp, o, o.tone, "own");
+    std::printf("SPUR %s tone=%.6f spur_dbfs=%.2f\n", o.name.c_str(), o.tone, s);
+    return 0;
+  }
+  lp.write(TIC_REG_CTRL, TIC_MODE_FROZEN | TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN);
+  const double centre = 0.5 * (o.noise_lo + o.noise_hi);
+  const double own[3] = {o.noise_lo, centre, o.noise_hi};
+  double worst_own = -200.0;
+  for (double p : own) {
+    const double f0 = coherent(std::max(0.02, std::min(0.40, p)), kFftSamples);
+    adc.clear_signal();
+    adc.add_tone(f0, amp, 0.2);
+    adc.commit();
+    lp.idle(64);
+    const double s = spur_of(lp, o, f0, "probe");
+    worst_own = std::max(worst_own, s);
+    std::printf("PROBE %s f0=%.6f spur_dbfs=%.2f\n", o.name.c_str(), f0, s);
+  }
+  const double band[] = {0.031, 0.077, 0.113, 0.171, 0.219, 0.283, 0.331, 0.389};
+  double worst_band = -200.0;
+  for (double p : band) {
+    const double f0 = coherent(p, kFftSamples);
+    adc.clear_signal();
+    adc.add_tone(f0, amp, 0.2);
+    adc.commit();
+    lp.idle(64);
+    worst_band = std::max(worst_band, spur_of(lp, o, f0, "band"));
+  }
+  std::printf("SPUR %s noise=%.3f,%.3f own_dbfs=%.2f band_dbfs=%.2f\n", o.name.c_str(), o.noise_lo,
+              o.noise_hi, worst_own, worst_band);
+  return 0;
+}
