@@ -224,6 +224,190 @@ Spectrum transform_traced(const int32_t s[kNb], StageTrace* trace) {
 
 Spectrum transform(const int32_t s[kNb]) { return transform_traced(s, nullptr); }
 
+// cross-spectral sums
+
+namespace {
+
+struct Bin {
+  int64_t re;
+  int64_t im;
+};
+
+Bin bin_of(const Spectrum& y, int f) {
+  f &= kNb - 1;
+  if (f <= 256) return {y.re[f], y.im[f]};
+  return {y.re[kNb - f], -int64_t{y.im[kNb - f]}};
+}
+
+int64_t weight_of(const uint16_t r[256], int f) {
+  f &= kNb - 1;
+  if (f > 256) f = kNb - f;
+  return f == 256 ? 0 : r[f];
+}
+
+int nu(int f) { return f < 256 ? f : f - kNb; }
+
+}  // namespace
+
+std::vector<ModeSums> block_sums(const Spectrum& y, const uint16_t r[256], int num_ch) {
+  const int spacing = kNb / num_ch;
+  std::vector<ModeSums> out(num_ch / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
+  for (int k = 1; k <= num_ch / 2; ++k) {
+    ModeSums& m = out[k - 1];
+    for (int f = 0; f < kNb; ++f) {
+      const int g = (f + k * spacing) & (kNb - 1);
+      if (masked(f, num_ch) || masked(g, num_ch)) continue;
+      const Bin yf = bin_of(y, f);
+      const Bin yg = bin_of(y, g);
+      const int64_t cre = yg.re * yf.re + yg.im * yf.im;
+      const int64_t cim = yg.im * yf.re - yg.re * yf.im;
+      const int64_t q = yf.re * yf.re + yf.im * yf.im;
+      const int64_t rg = weight_of(r, g);
+      const int64_t ure = (rg * cre) >> 16;
+      const int64_t uim = (rg * cim) >> 16;
+      const int64_t w = (rg * q) >> 16;
+      const int64_t v = nu(f);
+      m.ure += ure;
+      m.uim += uim;
+      m.vre += v * ure;
+      m.vim += v * uim;
+      m.s0 += w;
+      m.s1 += v * w;
+      m.s2 += v * v * w;
+    }
+  }
+  return out;
+}
+
+// power
+
+uint32_t power(const Spectrum& y, int f) {
+  const int64_t re = y.re[f];
+  const int64_t im = y.im[f];
+  return static_cast<uint32_t>(re * re + im * im);
+}
+
+void power_add(uint64_t p[256], const Spectrum& y) {
+  const uint64_t top = (uint64_t{1} << 48) - 1;
+  for (int f = 1; f < 256; ++f) {
+    const unsigned __int128 term = (static_cast<unsigned __int128>(power(y, f)) << (2 * y.exp)) >> 16;
+    const uint64_t add = term > top ? top : static_cast<uint64_t>(term);
+    const uint64_t sum = p[f] + add;
+    p[f] = sum > top ? top : sum;
+  }
+}
+
+// folding
+
+int64_t fold(int64_t acc, int64_t blk, int exp, bool* sat) {
+  return clamp64(i128{acc} + sh128(blk, 16 - 2 * exp), sat);
+}
+
+int64_t add_sat(int64_t a, int64_t b, bool* sat) { return clamp64(i128{a} + b, sat); }
+
+// weights
+
+void form_weights(const uint64_t p[256], int num_ch, int floor_log2, uint16_t r[256]) {
+  unsigned __int128 total = 0;
+  for (int f = 1; f < 256; ++f) {
+    if (!masked(f, num_ch)) total += p[f];
+  }
+  const unsigned __int128 shifted = total >> (8 + floor_log2);
+  const unsigned __int128 floor_level = shifted < 1 ? 1 : shifted;
+
+  r[0] = 0;
+  for (int f = 1; f < 256; ++f) {
+    if (masked(f, num_ch)) {
+      r[f] = 0;
+      continue;
+    }
+    const unsigned __int128 quotient = (floor_level << 16) / (p[f] + floor_level);
+    r[f] = static_cast<uint16_t>(quotient > kRmax ? kRmax : quotient);
+  }
+}
+
+// solve
+
+ModeEst solve_mode(const ModeSums& epoch, int hold_log2) {
+  ModeEst est{true, 0, 0, 0, 0};
+  const int64_t raw[7] = {epoch.ure, epoch.uim, epoch.vre, epoch.vim,
+                          epoch.s0,  epoch.s1,  epoch.s2};
+
+  // normalisation
+  uint64_t mx = 0;
+  for (int64_t v : raw) {
+    const uint64_t mag = v < 0 ? uint64_t{0} - static_cast<uint64_t>(v) : static_cast<uint64_t>(v);
+    mx |= mag;
+  }
+  if (mx == 0) return est;
+  const int ns = lo(mx) - 30;
+  int64_t n[7];
+  for (int i = 0; i < 7; ++i) n[i] = static_cast<int64_t>(sh128(raw[i], ns));
+  const int64_t ure = n[0];
+  const int64_t uim = n[1];
+  const int64_t vre = n[2];
+  const int64_t vim = n[3];
+  const int64_t s0 = n[4];
+  const int64_t s1 = n[5];
+  const int64_t s2 = n[6];
+
+  // hold test
+  if (s0 <= 0 || s2 <= 0) return est;
+  const int64_t dd = s0 * s2;
+  const int64_t det = dd - s1 * s1;
+  if (det <= 0) return est;
+  if (lo(static_cast<uint64_t>(det)) + hold_log2 < lo(static_cast<uint64_t>(dd))) return est;
+
+  // mode estimates
+  const int ed = lo(static_cast<uint64_t>(det));
+  const int64_t rd = rec(norm(det));
+  const i128 nare = i128{s2} * ure - i128{s1} * vre;
+  const i128 naim = i128{s2} * uim - i128{s1} * vim;
+  const i128 nbre = i128{s0} * vre - i128{s1} * ure;
+  const i128 nbim = i128{s0} * vim - i128{s1} * uim;
+  auto mag = [](i128 v) { return v < 0 ? -v : v; };
+  auto exponent = [&](i128 a, i128 b) {
+    i128 m = mag(a) > mag(b) ? mag(a) : mag(b);
+    if (m < 1) m = 1;
+    return lo(static_cast<uint64_t>(m)) - 23;
+  };
+  const int ea = exponent(nare, naim);
+  const int eb = exponent(nbre, nbim);
+  const int ka = 24 + ed - ea - 28;
+  const int kb = 24 + ed - eb - 34;
+  auto scaled = [&](i128 num, int e, int k) {
+    const i128 prod = sh128(num, e) * rd;
+    if (k <= 0) return sat32(sh128(prod, k));
+    return sat32(sh128(prod + (i128{1} << (k - 1)), k));
+  };
+  est.held = false;
+  est.are = scaled(nare, ea, ka);
+  est.aim = scaled(naim, ea, ka);
+  est.bre = scaled(nbre, eb, kb);
+  est.bim = scaled(nbim, eb, kb);
+  return est;
+}
+
+// inverse mode DFT
+
+void channel_estimates(const std::vector<ModeEst>& modes, int num_ch, int64_t ge[], int64_t te[]) {
+  const int half = num_ch / 2;
+  for (int c = 0; c < num_ch; ++c) {
+    int64_t gsum = 0;
+    int64_t tsum = 0;
+    for (int k = 1; k <= half; ++k) {
+      const ModeEst& m = modes[k - 1];
+      if (m.held) continue;
+      const int i = (k * c % num_ch) * 16 / num_ch;
+      const int64_t mult = k < half ? 2 : 1;
+      gsum += mult * (m.are * cw(i) - m.aim * sw(i));
+      tsum += mult * (m.bre * sw(i) + m.bim * cw(i));
+    }
+    ge[c] = rnd(gsum, 14);
+    te[c] = rnd(rnd(tsum, 14) * 20861, 16);
+  }
+}
+
 }  // namespace spectral
 
 }  // namespace tic
