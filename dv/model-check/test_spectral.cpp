@@ -1,0 +1,865 @@
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "tic_model_spectral.h"
+
+using namespace tic::spectral;
+using cplx = std::complex<double>;
+
+namespace {
+
+const double kPi = std::acos(-1.0);
+constexpr int kFloorLog2 = 12;
+constexpr int kHoldLog2 = 12;
+constexpr int kEpochBlocks = 256;
+
+std::mt19937_64 rng(1);
+int errors = 0;
+
+void error(const char* format, ...) __attribute__((format(printf, 1, 2)));
+void error(const char* format, ...) {
+  if (++errors > 8) return;
+  char text[512];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::printf("  %s\n", text);
+}
+
+double uniform(double lo, double hi) {
+  return std::uniform_real_distribution<double>(lo, hi)(rng);
+}
+
+int32_t clip13(double v) {
+  const double r = std::round(v);
+  return static_cast<int32_t>(std::min(4095.0, std::max(-4096.0, r)));
+}
+
+int64_t xval(const int32_t s[kNb], int n) {
+  const int64_t p = int64_t{s[n]} * window(n) + 2048;
+  return p >= 0 ? p / 4096 : -((-p + 4095) / 4096);
+}
+
+// block generators
+
+void random_block(int32_t s[kNb], int amplitude) {
+  for (int n = 0; n < kNb; ++n) {
+    s[n] = static_cast<int32_t>(rng() % (2 * amplitude + 1)) - amplitude;
+    s[n] = std::min(4095, std::max(-4096, s[n]));
+  }
+}
+
+void tone_block(int32_t s[kNb], double bin, double amplitude, double phase) {
+  for (int n = 0; n < kNb; ++n) s[n] = clip13(amplitude * std::cos(2 * kPi * bin * n / kNb + phase));
+}
+
+// full-scale signs that maximise one linear output of the unscaled transform
+void aligned_block(int32_t s[kNb], const std::vector<double>& coef) {
+  for (int n = 0; n < kNb; ++n) s[n] = coef[n] >= 0 ? 4095 : -4096;
+}
+
+// unscaled double transform with the same stage geometry, for the sign patterns
+void stage_maps(int stage, std::vector<std::vector<double>>& re_map,
+                std::vector<std::vector<double>>& im_map) {
+  re_map.assign(256, std::vector<double>(kNb, 0.0));
+  im_map.assign(256, std::vector<double>(kNb, 0.0));
+  for (int n = 0; n < kNb; ++n) {
+    std::vector<cplx> v(256, 0.0);
+    const double x = window(n) / 4096.0;
+    v[n / 2] = (n & 1) ? cplx(0, x) : cplx(x, 0);
+    for (int t = 0; t < stage; ++t) {
+      std::vector<cplx> o(256);
+      for (int i = 0; i < 128; ++i) {
+        const int e = (i >> t) << t;
+        o[2 * i] = v[i] + v[i + 128];
+        o[2 * i + 1] = (v[i] - v[i + 128]) * std::polar(1.0, -2 * kPi * e / 256);
+      }
+      v = o;
+    }
+    for (int i = 0; i < 256; ++i) {
+      re_map[i][n] = v[i].real();
+      im_map[i][n] = v[i].imag();
+    }
+  }
+}
+
+// bound of |Y 2^E - X| from the shifts of the block: every rounding and twiddle error
+// is doubled by each later butterfly, and the split stage adds sqrt(2) of it
+double transform_bound(const StageTrace& tr) {
+  const double half_lsb = 0.5 * std::sqrt(2.0);
+  const double dw = 0.5 * std::sqrt(2.0) / 32768.0;
+  double bound = 0;
+  int scale = 0;
+  for (int t = 0; t < 8; ++t) {
+    int peak = 0;
+    for (int i = 0; i < 256; ++i) peak = std::max({peak, std::abs(tr.re[t][i]), std::abs(tr.im[t][i])});
+    scale += tr.sg[t];
+    const double dmax = 2.0 * std::sqrt(2.0) * peak;
+    const double inject = half_lsb + dmax * dw / std::ldexp(1.0, tr.sg[t]);
+    bound += std::ldexp(1.0, 7 - t) * std::ldexp(inject, scale);
+  }
+  int peak = 0;
+  for (int i = 0; i < 256; ++i) peak = std::max({peak, std::abs(tr.re[8][i]), std::abs(tr.im[8][i])});
+  const int e = scale + tr.sg[8];
+  bound = std::sqrt(2.0) * bound * 1.001 + std::ldexp(half_lsb, e) +
+          std::ldexp(2.0 * std::sqrt(2.0) * peak * dw / 2.0, scale);
+  return bound;
+}
+
+struct TransformStats {
+  double worst_ratio = 0;
+  double worst_lsb = 0;
+  int stage_peak = 0;
+  int y_peak = 0;
+  int x_min = 0;
+  int x_max = 0;
+};
+
+// transform of one block against a double DFT of x and the bounds of the stages
+void check_block(const int32_t s[kNb], TransformStats& st, bool compare) {
+  StageTrace tr;
+  const Spectrum y = transform_traced(s, &tr);
+  const Spectrum plain = transform(s);
+  for (int f = 0; f <= 256; ++f) {
+    if (plain.re[f] != y.re[f] || plain.im[f] != y.im[f]) error("transform and transform_traced differ at %d", f);
+  }
+
+  int sum = 0;
+  for (int t = 0; t < 9; ++t) {
+    sum += tr.sg[t];
+    if (tr.sg[t] < 0 || tr.sg[t] > 2) error("sg_%d = %d", t, tr.sg[t]);
+    int peak = 0;
+    for (int i = 0; i < 256; ++i) peak = std::max({peak, std::abs(tr.re[t][i]), std::abs(tr.im[t][i])});
+    const int want = peak >= (1 << 14) ? 2 : (peak > (1 << 13) ? 1 : (peak == (1 << 13) ? -1 : 0));
+    if (want >= 0 && want != tr.sg[t]) error("sg_%d = %d for peak %d", t, tr.sg[t], peak);
+    if (t > 0) st.stage_peak = std::max(st.stage_peak, peak);
+    if (t > 0 && peak > 23172) error("stage %d output %d beyond 23,172", t - 1, peak);
+  }
+  if (sum != y.exp) error("E = %d, sum of shifts %d", y.exp, sum);
+  if (y.exp < 0 || y.exp > 18) error("E = %d", y.exp);
+  if (y.im[0] != 0 || y.im[256] != 0) error("Y[0] or Y[256] not real");
+
+  for (int n = 0; n < kNb; ++n) {
+    const int64_t x = xval(s, n);
+    st.x_min = std::min<int>(st.x_min, x);
+    st.x_max = std::max<int>(st.x_max, x);
+    if (x < -32767 || x > 32759) error("x[%d] = %ld", n, static_cast<long>(x));
+    const int32_t packed = (n & 1) ? tr.im[0][n / 2] : tr.re[0][n / 2];
+    if (packed != x) error("z of n %d is %d, x is %ld", n, packed, static_cast<long>(x));
+  }
+
+  for (int f = 0; f <= 256; ++f) {
+    st.y_peak = std::max({st.y_peak, std::abs(y.re[f]), std::abs(y.im[f])});
+    if (std::abs(y.re[f]) > 19778 || std::abs(y.im[f]) > 19778)
+      error("Y[%d] = %d %+dj beyond 19,778", f, y.re[f], y.im[f]);
+  }
+
+  if (!compare) return;
+  const double bound = transform_bound(tr);
+  const double scale = std::ldexp(1.0, y.exp);
+  for (int f = 0; f <= 256; ++f) {
+    cplx ref = 0;
+    for (int n = 0; n < kNb; ++n) ref += static_cast<double>(xval(s, n)) * std::polar(1.0, -2 * kPi * f * n / kNb);
+    const double err = std::abs(ref - cplx(y.re[f], y.im[f]) * scale);
+    st.worst_ratio = std::max(st.worst_ratio, err / bound);
+    st.worst_lsb = std::max(st.worst_lsb, err / scale);
+    if (err > bound + 1e-9 * std::abs(ref)) error("Y[%d] error %.2f above bound %.2f, E %d", f, err, bound, y.exp);
+  }
+}
+
+// cases
+
+bool case_tables() {
+  int masked_count[3] = {0, 0, 0};
+  const int chs[3] = {4, 8, 16};
+  for (int c = 0; c < 3; ++c) {
+    for (int f = 0; f < kNb; ++f) {
+      if (masked(f, chs[c])) ++masked_count[c];
+      if (masked(f, chs[c]) != masked(f + kNb, chs[c]) || masked(f, chs[c]) != masked(-f, chs[c]))
+        error("mask not periodic or symmetric at %d", f);
+    }
+    if (masked_count[c] != 7 * chs[c]) error("%d masked bins at NUM_CH %d", masked_count[c], chs[c]);
+    if (!masked(0, chs[c]) || !masked(256, chs[c]) || !masked(3, chs[c]) || masked(4, chs[c]))
+      error("mask edges at NUM_CH %d", chs[c]);
+  }
+
+  for (int n = 0; n < kNb; ++n) {
+    const double v = 32767.0 * (0.42 - 0.5 * std::cos(2 * kPi * n / 512) + 0.08 * std::cos(4 * kPi * n / 512));
+    if (std::abs(std::abs(v - std::floor(v)) - 0.5) < 1e-6) error("window tie at %d", n);
+    if (window(n) < 0 || window(n) > 32767) error("win[%d] = %d", n, window(n));
+    if (n > 0 && window(n) != window(kNb - n)) error("window not symmetric at %d", n);
+  }
+  if (window(0) != 0 || window(256) != 32767) error("win[0] %d, win[256] %d", window(0), window(256));
+  // 5,923.500027 before rounding, so a single-precision generator would get this one wrong
+  if (window(98) != 5924 || window(414) != 5924) error("win[98] %d, win[414] %d", window(98), window(414));
+
+  for (int q = 0; q < 256; ++q) {
+    const double c = 32768.0 * std::cos(kPi * q / 256);
+    const double s = -32768.0 * std::sin(kPi * q / 256);
+    if (std::abs(std::abs(c - std::floor(c)) - 0.5) < 1e-6 || std::abs(std::abs(s - std::floor(s)) - 0.5) < 1e-6)
+      error("twiddle tie at %d", q);
+    if (std::abs(twiddle_re(q) - c) > 0.5 || std::abs(twiddle_im(q) - s) > 0.5) error("W(%d) off", q);
+  }
+  if (twiddle_re(0) != 32768 || twiddle_im(0) != 0 || twiddle_re(128) != 0 || twiddle_im(128) != -32768)
+    error("W(0) or W(128)");
+
+  const int cos_ref[16] = {16384, 15137, 11585, 6270, 0, -6270, -11585, -15137,
+                           -16384, -15137, -11585, -6270, 0, 6270, 11585, 15137};
+  for (int i = 0; i < 16; ++i) {
+    if (cw(i) != cos_ref[i] || sw(i) != cos_ref[(i + 12) % 16]) error("cw/sw[%d] = %d %d", i, cw(i), sw(i));
+  }
+  return errors == 0;
+}
+
+bool case_transform_random() {
+  TransformStats st;
+  for (int b = 0; b < 400; ++b) {
+    int32_t s[kNb];
+    const int kind = b % 4;
+    if (kind == 0) {
+      random_block(s, 1 << (b / 4 % 13));
+    } else if (kind == 1) {
+      tone_block(s, uniform(0, 256), uniform(1, 4096), uniform(0, 2 * kPi));
+    } else if (kind == 2) {
+      std::normal_distribution<double> gauss(0.0, uniform(1, 1500));
+      for (int n = 0; n < kNb; ++n) s[n] = clip13(gauss(rng));
+    } else {
+      for (int n = 0; n < kNb; ++n) s[n] = 0;
+      for (int k = 0; k < 6; ++k) {
+        const double bin = uniform(0, 256);
+        const double amp = uniform(0, 700);
+        const double ph = uniform(0, 2 * kPi);
+        for (int n = 0; n < kNb; ++n) s[n] = clip13(s[n] + amp * std::cos(2 * kPi * bin * n / kNb + ph));
+      }
+    }
+    check_block(s, st, true);
+  }
+  std::printf("  transform: worst error %.2f of the bound, %.2f in units of 2^E, stage peak %d, Y peak %d\n",
+              st.worst_ratio, st.worst_lsb, st.stage_peak, st.y_peak);
+  return errors == 0;
+}
+
+bool case_transform_extreme() {
+  TransformStats st;
+  int32_t s[kNb];
+  const int32_t levels[4] = {4095, -4096, 1, -1};
+  for (int32_t v : levels) {
+    for (int n = 0; n < kNb; ++n) s[n] = v;
+    check_block(s, st, true);
+    for (int n = 0; n < kNb; ++n) s[n] = (n & 1) ? std::min(4095, -v) : v;
+    check_block(s, st, true);
+    for (int n = 0; n < kNb; ++n) s[n] = n == 256 ? v : 0;
+    check_block(s, st, true);
+  }
+  for (int n = 0; n < kNb; ++n) s[n] = (n & 1) ? -4096 : 4095;
+  check_block(s, st, true);
+  for (int n = 0; n < kNb; ++n) s[n] = 0;
+  check_block(s, st, true);
+  for (int f = 0; f <= 256; f += 1) {
+    for (int ph = 0; ph < 4; ++ph) {
+      for (int n = 0; n < kNb; ++n) s[n] = std::cos(2 * kPi * f * n / kNb + ph * kPi / 4) >= 0 ? 4095 : -4096;
+      check_block(s, st, f % 16 == 0);
+    }
+  }
+
+  // sign patterns that drive one output of one stage to its largest unscaled value
+  for (int t = 1; t <= 8; ++t) {
+    std::vector<std::vector<double>> re_map;
+    std::vector<std::vector<double>> im_map;
+    stage_maps(t, re_map, im_map);
+    for (int i = 0; i < 256; ++i) {
+      aligned_block(s, re_map[i]);
+      check_block(s, st, false);
+      aligned_block(s, im_map[i]);
+      check_block(s, st, false);
+      std::vector<double> diag(kNb);
+      for (int n = 0; n < kNb; ++n) diag[n] = re_map[i][n] + im_map[i][n];
+      aligned_block(s, diag);
+      check_block(s, st, false);
+    }
+  }
+  std::printf("  extreme blocks: stage peak %d (bound 23,172), Y peak %d (bound 19,778), x in [%d, %d]\n",
+              st.stage_peak, st.y_peak, st.x_min, st.x_max);
+  return errors == 0;
+}
+
+// block sums against a double evaluation of the same pairs
+
+Spectrum random_spectrum(int peak) {
+  Spectrum y{};
+  std::uniform_int_distribution<int> d(-peak, peak);
+  for (int f = 0; f <= 256; ++f) {
+    y.re[f] = d(rng);
+    y.im[f] = d(rng);
+  }
+  y.im[0] = 0;
+  y.im[256] = 0;
+  y.exp = static_cast<int>(rng() % 19);
+  return y;
+}
+
+cplx bin_at(const Spectrum& y, int f) {
+  f &= 511;
+  return f <= 256 ? cplx(y.re[f], y.im[f]) : cplx(y.re[512 - f], -y.im[512 - f]);
+}
+
+bool case_block_sums() {
+  const int chs[3] = {4, 8, 16};
+  for (int c = 0; c < 3; ++c) {
+    const int m = chs[c];
+    for (int trial = 0; trial < 40; ++trial) {
+      uint16_t r[256];
+      for (int f = 0; f < 256; ++f) r[f] = masked(f, m) ? 0 : static_cast<uint16_t>(trial < 4 ? 65535 : rng() % 65536);
+      Spectrum y = random_spectrum(trial < 4 ? 19778 : 1 + static_cast<int>(rng() % 19778));
+      if (trial < 2) {
+        // every component at the bound with signs that add
+        for (int f = 0; f <= 256; ++f) {
+          y.re[f] = 19778;
+          y.im[f] = trial == 0 ? 19778 : -19778;
+        }
+        y.im[0] = 0;
+        y.im[256] = 0;
+      }
+      const std::vector<ModeSums> got = block_sums(y, r, m);
+      if (static_cast<int>(got.size()) != m / 2) error("%zu modes at NUM_CH %d", got.size(), m);
+      for (int k = 1; k <= m / 2; ++k) {
+        double ref[7] = {0, 0, 0, 0, 0, 0, 0};
+        int pairs = 0;
+        for (int f = 0; f < kNb; ++f) {
+          const int g = (f + k * kNb / m) % kNb;
+          const bool fm = (f % (kNb / m) <= 3) || (f % (kNb / m) >= kNb / m - 3);
+          const bool gm = (g % (kNb / m) <= 3) || (g % (kNb / m) >= kNb / m - 3);
+          if (fm || gm) continue;
+          ++pairs;
+          const cplx cc = bin_at(y, g) * std::conj(bin_at(y, f));
+          const double rg = g <= 256 ? r[g % 256] : r[512 - g];
+          const double nu = f < 256 ? f : f - 512;
+          const double w = rg * std::norm(bin_at(y, f)) / 65536.0;
+          ref[0] += rg * cc.real() / 65536.0;
+          ref[1] += rg * cc.imag() / 65536.0;
+          ref[2] += nu * rg * cc.real() / 65536.0;
+          ref[3] += nu * rg * cc.imag() / 65536.0;
+          ref[4] += w;
+          ref[5] += nu * w;
+          ref[6] += nu * nu * w;
+        }
+        const ModeSums& s = got[k - 1];
+        const int64_t v[7] = {s.ure, s.uim, s.vre, s.vim, s.s0, s.s1, s.s2};
+        // each term is floored once, so it is at most one unit, times |nu| or nu^2, below the exact value
+        const double slack[7] = {1.0 * pairs, 1.0 * pairs, 256.0 * pairs, 256.0 * pairs,
+                                 1.0 * pairs, 256.0 * pairs, 65536.0 * pairs};
+        const int width[7] = {40, 40, 48, 48, 40, 48, 56};
+        const char* names[7] = {"bUre", "bUim", "bVre", "bVim", "bS0", "bS1", "bS2"};
+        for (int i = 0; i < 7; ++i) {
+          if (std::abs(static_cast<double>(v[i]) - ref[i]) > slack[i] + 1e-12 * std::abs(ref[i]))
+            error("NUM_CH %d mode %d %s = %ld, double %.1f", m, k, names[i], static_cast<long>(v[i]), ref[i]);
+          const int64_t top = (int64_t{1} << (width[i] - 1));
+          if (v[i] >= top || v[i] < -top)
+            error("NUM_CH %d mode %d %s = %ld does not fit %d bits", m, k, names[i], static_cast<long>(v[i]), width[i]);
+        }
+        if (s.s0 < 0 || s.s2 < 0) error("negative bS0 or bS2");
+      }
+    }
+  }
+  return errors == 0;
+}
+
+bool case_power() {
+  for (int trial = 0; trial < 200; ++trial) {
+    Spectrum y = random_spectrum(trial < 20 ? 19778 : 1 + static_cast<int>(rng() % 19778));
+    uint64_t p[256];
+    for (int f = 0; f < 256; ++f) p[f] = trial % 3 == 0 ? rng() % (uint64_t{1} << 48) : rng() % 1000000;
+    uint64_t before[256];
+    std::copy(p, p + 256, before);
+    power_add(p, y);
+    if (p[0] != before[0]) error("P[0] written");
+    for (int f = 1; f < 256; ++f) {
+      const double q = static_cast<double>(y.re[f]) * y.re[f] + static_cast<double>(y.im[f]) * y.im[f];
+      if (power(y, f) != static_cast<uint32_t>(q) || q >= 1073741824.0) error("q[%d]", f);
+      const long double term = std::floor(static_cast<long double>(q) * std::ldexp(1.0L, 2 * y.exp - 16));
+      const long double top = std::ldexp(1.0L, 48) - 1;
+      const long double want = std::min(top, static_cast<long double>(before[f]) + std::min(top, term));
+      if (static_cast<long double>(p[f]) != want)
+        error("P[%d] = %llu, want %.0Lf (E %d)", f, static_cast<unsigned long long>(p[f]), want, y.exp);
+    }
+  }
+  return errors == 0;
+}
+
+bool case_fold() {
+  bool sat = false;
+  struct Case {
+    int64_t acc, blk;
+    int exp;
+    int64_t want;
+    bool sat;
+  };
+  const Case cases[] = {
+      {0, -1, 8, -1, false},
+      {0, -1, 7, -1, false},
+      {0, -5, 7, -2, false},
+      {0, 5, 7, 1, false},
+      {0, 3, 10, 48, false},
+      {10, -3, 18, 10 - 3 * (int64_t{1} << 20), false},
+      {INT64_MAX - 5, 10, 8, INT64_MAX, true},
+      {INT64_MIN + 5, -10, 8, INT64_MIN, true},
+      {0, int64_t{1} << 55, 18, INT64_MAX, true},
+      {0, -(int64_t{1} << 55), 18, INT64_MIN, true},
+      {-(int64_t{1} << 62), int64_t{1} << 44, 18, INT64_MAX, true},
+      // the shifted block alone is 2^63, the sum is exact and fits
+      {INT64_MIN, int64_t{1} << 43, 18, 0, false},
+      {0, 0, 0, 0, false},
+  };
+  for (const Case& c : cases) {
+    sat = false;
+    const int64_t got = fold(c.acc, c.blk, c.exp, &sat);
+    if (got != c.want || sat != c.sat)
+      error("fold(%ld, %ld, %d) = %ld sat %d", static_cast<long>(c.acc), static_cast<long>(c.blk), c.exp,
+            static_cast<long>(got), sat);
+  }
+  for (int trial = 0; trial < 10000; ++trial) {
+    const int64_t acc = static_cast<int64_t>(rng()) >> (rng() % 40);
+    const int64_t blk = static_cast<int64_t>(rng()) >> (8 + rng() % 50);
+    const int exp = static_cast<int>(rng() % 19);
+    const long double exact = static_cast<long double>(acc) +
+                              std::floor(static_cast<long double>(blk) * std::ldexp(1.0L, 2 * exp - 16));
+    sat = false;
+    const int64_t got = fold(acc, blk, exp, &sat);
+    const long double hi = std::ldexp(1.0L, 63);
+    const bool over = exact >= hi || exact < -hi;
+    if (over != sat || (!over && std::abs(static_cast<long double>(got) - exact) > 0.5))
+      error("fold(%ld, %ld, %d) = %ld", static_cast<long>(acc), static_cast<long>(blk), exp, static_cast<long>(got));
+  }
+  sat = false;
+  if (add_sat(INT64_MAX, 1, &sat) != INT64_MAX || !sat) error("add_sat high");
+  sat = false;
+  if (add_sat(INT64_MIN, -1, &sat) != INT64_MIN || !sat) error("add_sat low");
+  sat = false;
+  if (add_sat(-7, 3, &sat) != -4 || sat) error("add_sat plain");
+  sat = true;
+  add_sat(1, 1, &sat);
+  if (!sat) error("add_sat cleared the flag");
+  return errors == 0;
+}
+
+uint16_t weight_ref(long double total, long double pf, int floor_log2) {
+  long double f = std::floor(total / std::ldexp(1.0L, 8 + floor_log2));
+  if (f < 1) f = 1;
+  const long double q = std::floor(65536.0L * f / (pf + f));
+  return static_cast<uint16_t>(std::min(65535.0L, q));
+}
+
+bool case_weights() {
+  const int chs[3] = {4, 8, 16};
+  const uint64_t top = (uint64_t{1} << 48) - 1;
+  for (int c = 0; c < 3; ++c) {
+    const int m = chs[c];
+    for (int trial = 0; trial < 12; ++trial) {
+      uint64_t p[256];
+      int floor_log2 = static_cast<int>(rng() % 32);
+      for (int f = 0; f < 256; ++f) {
+        switch (trial) {
+          case 0: p[f] = 0; break;
+          case 1: p[f] = top; break;
+          case 2: p[f] = f == 77 ? top : 0; break;
+          case 3: p[f] = 1; break;
+          default: p[f] = rng() % (uint64_t{1} << (rng() % 49)); break;
+        }
+      }
+      if (trial < 4) floor_log2 = trial == 1 ? 0 : 31;
+      uint16_t r[256];
+      form_weights(p, m, floor_log2, r);
+      long double total = 0;
+      for (int f = 1; f < 256; ++f) {
+        if (!masked(f, m)) total += p[f];
+      }
+      if (r[0] != 0) error("r[0] = %d", r[0]);
+      for (int f = 1; f < 256; ++f) {
+        const uint16_t want = masked(f, m) ? 0 : weight_ref(total, p[f], floor_log2);
+        if (r[f] != want)
+          error("NUM_CH %d trial %d r[%d] = %d, want %d (P %llu, FLOOR_LOG2 %d)", m, trial, f, r[f], want,
+                static_cast<unsigned long long>(p[f]), floor_log2);
+      }
+      if (trial == 0 && r[4] != 65535) error("empty P gives r %d", r[4]);
+      if (trial == 2 && r[77] != 0) error("one saturated bin gives r %d", r[77]);
+    }
+  }
+  return errors == 0;
+}
+
+// double solve of the normal equations
+
+struct DoubleSolve {
+  cplx a, beta;
+  bool ok;
+};
+
+DoubleSolve solve_double(const ModeSums& s) {
+  const long double s0 = s.s0;
+  const long double s1 = s.s1;
+  const long double s2 = s.s2;
+  const long double det = s0 * s2 - s1 * s1;
+  DoubleSolve d{0, 0, det > 0};
+  if (!d.ok) return d;
+  const long double ure = s.ure, uim = s.uim, vre = s.vre, vim = s.vim;
+  d.a = cplx(static_cast<double>((s2 * ure - s1 * vre) / det), static_cast<double>((s2 * uim - s1 * vim) / det));
+  d.beta = cplx(static_cast<double>((s0 * vre - s1 * ure) / det), static_cast<double>((s0 * vim - s1 * uim) / det));
+  return d;
+}
+
+// each normalised sum is floored to one unit of 2^ns, and the mantissas of the
+// numerator and of the reciprocal carry about 2^-22 each
+void solve_tolerance(const ModeSums& sums, const DoubleSolve& d, double* tol_a, double* tol_b) {
+  uint64_t mx = 0;
+  for (int64_t x : {sums.ure, sums.uim, sums.vre, sums.vim, sums.s0, sums.s1, sums.s2})
+    mx |= x < 0 ? uint64_t{0} - static_cast<uint64_t>(x) : static_cast<uint64_t>(x);
+  const double unit = std::ldexp(1.0, 63 - __builtin_clzll(mx) - 30);
+  const double n0 = sums.s0 / unit;
+  const double n1 = std::abs(static_cast<double>(sums.s1)) / unit;
+  const double n2 = sums.s2 / unit;
+  const double nu = std::abs(cplx(sums.ure, sums.uim)) / unit;
+  const double nv = std::abs(cplx(sums.vre, sums.vim)) / unit;
+  const double ndet = n0 * n2 - n1 * n1;
+  const double an = std::abs(d.a);
+  const double bn = std::abs(d.beta);
+  *tol_a = 2.0 * ((nu + nv + n1 + n2 + an * (n0 + n2 + 2 * n1)) / ndet + an * std::ldexp(1.0, -21)) *
+               std::ldexp(1.0, 28) + 1.0;
+  *tol_b = 2.0 * ((nu + nv + n0 + n1 + bn * (n0 + n2 + 2 * n1)) / ndet + bn * std::ldexp(1.0, -21)) *
+               std::ldexp(1.0, 34) + 1.0;
+}
+
+bool case_solve_sums() {
+  // held cases
+  const ModeSums zero{0, 0, 0, 0, 0, 0, 0};
+  if (!solve_mode(zero, kHoldLog2).held) error("zero sums not held");
+  const ModeSums no_s0{100, 0, 0, 0, 0, 0, 1000};
+  if (!solve_mode(no_s0, kHoldLog2).held) error("S0 = 0 not held");
+  const ModeSums singular{5, 5, 5, 5, 1000, 1000, 1000};
+  if (!solve_mode(singular, kHoldLog2).held) error("det = 0 not held");
+  const ModeSums tiny{1, 0, 0, 0, int64_t{1} << 40, int64_t{1} << 30, int64_t{1} << 20};
+  const ModeEst t = solve_mode(tiny, kHoldLog2);
+  if (!t.held || t.are || t.aim || t.bre || t.bim) error("a small sum against large S0 not held or not zero");
+
+  // hold threshold: det / D just above and below 2^-HOLD_LOG2
+  for (int hold = 4; hold <= 20; hold += 4) {
+    const int64_t s0 = int64_t{1} << 30;
+    const int64_t s2 = int64_t{1} << 30;
+    const double frac_keep = std::ldexp(1.0, -hold + 1);
+    const double frac_held = std::ldexp(1.0, -hold - 2);
+    const int64_t s1_keep = static_cast<int64_t>(std::sqrt(1.0 - frac_keep) * s0);
+    const int64_t s1_held = static_cast<int64_t>(std::sqrt(1.0 - frac_held) * s0);
+    if (solve_mode(ModeSums{s0, 0, 0, 0, s0, s1_keep, s2}, hold).held) error("HOLD_LOG2 %d: kept case held", hold);
+    if (!solve_mode(ModeSums{s0, 0, 0, 0, s0, s1_held, s2}, hold).held) error("HOLD_LOG2 %d: held case kept", hold);
+  }
+
+  // random well-conditioned sums over the whole 64-bit range
+  double worst_a = 0;
+  double worst_b = 0;
+  for (int trial = 0; trial < 20000; ++trial) {
+    const int bits = 20 + static_cast<int>(rng() % 43);
+    const double scale = std::ldexp(1.0, bits);
+    const double s0 = uniform(0.3, 1.0) * scale;
+    const double s2 = uniform(0.3, 1.0) * scale * (trial % 2 ? 1.0 : 0.01);
+    const double rho = uniform(-0.9, 0.9);
+    const double s1 = rho * std::sqrt(s0 * s2);
+    const cplx a(uniform(-1, 1) * std::ldexp(1.0, -static_cast<int>(rng() % 14)),
+                 uniform(-1, 1) * std::ldexp(1.0, -static_cast<int>(rng() % 14)));
+    const cplx beta(uniform(-1, 1) * std::ldexp(1.0, -6 - static_cast<int>(rng() % 10)),
+                    uniform(-1, 1) * std::ldexp(1.0, -6 - static_cast<int>(rng() % 10)));
+    const cplx u = a * s0 + beta * s1;
+    const cplx v = a * s1 + beta * s2;
+    const double lim = 9.2e18;
+    if (std::max({std::abs(u.real()), std::abs(u.imag()), std::abs(v.real()), std::abs(v.imag())}) > lim) continue;
+    const ModeSums sums{static_cast<int64_t>(u.real()), static_cast<int64_t>(u.imag()),
+                        static_cast<int64_t>(v.real()), static_cast<int64_t>(v.imag()),
+                        static_cast<int64_t>(s0),       static_cast<int64_t>(s1),
+                        static_cast<int64_t>(s2)};
+    const ModeEst e = solve_mode(sums, kHoldLog2);
+    const DoubleSolve d = solve_double(sums);
+    if (e.held) {
+      error("well-conditioned sums held (bits %d, rho %.3f)", bits, rho);
+      continue;
+    }
+    double tol_a = 0;
+    double tol_b = 0;
+    solve_tolerance(sums, d, &tol_a, &tol_b);
+    const double ea = std::max(std::abs(e.are - std::ldexp(d.a.real(), 28)), std::abs(e.aim - std::ldexp(d.a.imag(), 28)));
+    const double eb = std::max(std::abs(e.bre - std::ldexp(d.beta.real(), 34)), std::abs(e.bim - std::ldexp(d.beta.imag(), 34)));
+    worst_a = std::max(worst_a, ea / tol_a);
+    worst_b = std::max(worst_b, eb / tol_b);
+    if (ea > tol_a || eb > tol_b)
+      error("solve off: A %ld %ld vs %.1f %.1f, B %ld %ld vs %.1f %.1f", static_cast<long>(e.are),
+            static_cast<long>(e.aim), std::ldexp(d.a.real(), 28), std::ldexp(d.a.imag(), 28),
+            static_cast<long>(e.bre), static_cast<long>(e.bim), std::ldexp(d.beta.real(), 34),
+            std::ldexp(d.beta.imag(), 34));
+  }
+  std::printf("  solve: worst error %.3f of the tolerance for A, %.3f for B\n", worst_a, worst_b);
+
+  // extreme sums do not overflow: the saturated corners of the 64-bit range
+  const int64_t big[3] = {INT64_MAX, INT64_MIN, INT64_MAX / 3};
+  for (int64_t x : big) {
+    const ModeEst e = solve_mode(ModeSums{x, x, x, x, INT64_MAX, 0, INT64_MAX}, kHoldLog2);
+    if (e.held) error("corner sums held");
+    const double want = static_cast<double>(x) / static_cast<double>(INT64_MAX) * std::ldexp(1.0, 28);
+    if (std::abs(e.are - std::max(-2147483648.0, std::min(2147483647.0, want))) > 1024) error("corner A %ld", static_cast<long>(e.are));
+  }
+  return errors == 0;
+}
+
+bool case_channel_estimates() {
+  const int chs[3] = {4, 8, 16};
+  double worst = 0;
+  for (int c = 0; c < 3; ++c) {
+    const int m = chs[c];
+    for (int trial = 0; trial < 200; ++trial) {
+      std::vector<ModeEst> modes(m / 2);
+      for (int k = 1; k <= m / 2; ++k) {
+        ModeEst& e = modes[k - 1];
+        e.held = trial % 7 == 0 && k == 1;
+        const int64_t lim = trial < 3 ? INT32_MAX : 1 << 24;
+        auto pick = [&] { return trial < 3 ? (trial == 1 ? INT32_MIN : INT32_MAX) : static_cast<int64_t>(rng() % (2 * lim)) - lim; };
+        e.are = e.held ? 0 : pick();
+        e.aim = e.held || k == m / 2 ? 0 : pick();
+        e.bre = e.held ? 0 : pick();
+        e.bim = e.held || k == m / 2 ? 0 : pick();
+      }
+      std::vector<int64_t> ge(m), te(m);
+      channel_estimates(modes, m, ge.data(), te.data());
+      double gmean = 0;
+      double tmean = 0;
+      for (int ch = 0; ch < m; ++ch) {
+        cplx gs = 0;
+        cplx bs = 0;
+        for (int k = 1; k <= m / 2; ++k) {
+          const ModeEst& e = modes[k - 1];
+          const double mult = k < m / 2 ? 2 : 1;
+          const cplx rot = std::polar(1.0, 2 * kPi * k * ch / m);
+          gs += mult * cplx(e.are, e.aim) * rot;
+          bs += mult * cplx(e.bre, e.bim) * rot;
+        }
+        // gain in 2^-28 and skew in 2^-26 from beta in 2^-34: (256 / pi) 2^-34 2^26
+        const double gref = gs.real();
+        const double tref = bs.imag() / kPi;
+        const double egain = std::abs(ge[ch] - gref);
+        const double eskew = std::abs(te[ch] - tref);
+        // cw and sw carry 2^-15 relative error per term, the two roundings one unit
+        const double gtol = 2.0 + m * 2.0 * 2147483648.0 * std::ldexp(1.0, -14);
+        const double ttol = 2.0 + m * 2.0 * 2147483648.0 * std::ldexp(1.0, -14) / kPi + std::abs(tref) * 2e-5;
+        worst = std::max({worst, egain / gtol, eskew / ttol});
+        if (egain > gtol || eskew > ttol)
+          error("NUM_CH %d channel %d: ge %ld vs %.1f, te %ld vs %.1f", m, ch, static_cast<long>(ge[ch]), gref,
+                static_cast<long>(te[ch]), tref);
+        gmean += ge[ch];
+        tmean += te[ch];
+      }
+      if (std::abs(gmean) > m * 2.0 || std::abs(tmean) > m * 2.0)
+        error("NUM_CH %d: channel means %.1f %.1f not zero", m, gmean / m, tmean / m);
+    }
+  }
+  std::printf("  channel estimates: worst error %.4f of the tolerance\n", worst);
+  return errors == 0;
+}
+
+// end to end: a noise band with known per-channel gain and skew, estimated through the
+// whole block path, then compared with the truth and with a double solve of the same sums.
+// The band is centred on L/4 plus a multiple of L near bin 200, so the images of both its
+// halves fall at least 8 bins away from it in every mode, and the fit sees no
+// signal-on-signal pairs.
+bool recover(int m) {
+  const int spacing = kNb / m;
+  const double centre = spacing / 4 + spacing * (192 / spacing);
+  const double width = spacing / 4 - 4;
+  std::vector<double> gain(m);
+  std::vector<double> skew(m);
+  for (int c = 0; c < m; ++c) {
+    gain[c] = uniform(-2e-3, 2e-3);
+    skew[c] = uniform(-2e-3, 2e-3);
+  }
+
+  auto block = [&](int32_t s[kNb]) {
+    constexpr int kTones = 40;
+    double freq[kTones];
+    double amp[kTones];
+    double phase[kTones];
+    for (int i = 0; i < kTones; ++i) {
+      freq[i] = uniform(centre - width, centre + width) / kNb;  // cycles per sample
+      amp[i] = 1100.0 / std::sqrt(kTones) * std::sqrt(-std::log(uniform(1e-12, 1.0)));
+      phase[i] = uniform(0, 2 * kPi);
+    }
+    for (int n = 0; n < kNb; ++n) {
+      const int c = n % m;
+      double v = 0;
+      for (int i = 0; i < kTones; ++i) v += amp[i] * std::cos(2 * kPi * freq[i] * (n + skew[c]) + phase[i]);
+      s[n] = clip13((1.0 + gain[c]) * v);
+    }
+  };
+
+  uint64_t p[256] = {};
+  for (int b = 0; b < 16; ++b) {
+    int32_t s[kNb];
+    block(s);
+    power_add(p, transform(s));
+  }
+  uint16_t r[256];
+  form_weights(p, m, kFloorLog2, r);
+
+  // reference chain: exact DFT of the same samples, same weights, sums and solve in double
+  std::vector<cplx> turn(kNb);
+  for (int i = 0; i < kNb; ++i) turn[i] = std::polar(1.0, -2 * kPi * i / kNb);
+  std::vector<std::vector<double>> ref_sums(m / 2, std::vector<double>(7, 0.0));
+  auto reference_block = [&](const int32_t s[kNb]) {
+    std::vector<cplx> spec(kNb);
+    for (int f = 0; f < kNb; ++f) {
+      cplx acc = 0;
+      for (int n = 0; n < kNb; ++n) acc += static_cast<double>(s[n]) * window(n) * turn[(f * n) % kNb];
+      spec[f] = acc / 32768.0;
+    }
+    for (int k = 1; k <= m / 2; ++k) {
+      std::vector<double>& t = ref_sums[k - 1];
+      for (int f = 0; f < kNb; ++f) {
+        const int g = (f + k * spacing) % kNb;
+        if (masked(f, m) || masked(g, m)) continue;
+        const int gi = g <= 256 ? g : kNb - g;
+        const double rg = gi == 256 ? 0.0 : r[gi];
+        const cplx cc = spec[g] * std::conj(spec[f]);
+        const double q = std::norm(spec[f]);
+        const double nu = f < 256 ? f : f - kNb;
+        t[0] += rg * cc.real();
+        t[1] += rg * cc.imag();
+        t[2] += nu * rg * cc.real();
+        t[3] += nu * rg * cc.imag();
+        t[4] += rg * q;
+        t[5] += nu * rg * q;
+        t[6] += nu * nu * rg * q;
+      }
+    }
+  };
+
+  std::vector<ModeSums> epoch(m / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
+  bool sat = false;
+  for (int b = 0; b < kEpochBlocks; ++b) {
+    int32_t s[kNb];
+    block(s);
+    reference_block(s);
+    const Spectrum y = transform(s);
+    const std::vector<ModeSums> bs = block_sums(y, r, m);
+    for (int k = 0; k < m / 2; ++k) {
+      ModeSums& e = epoch[k];
+      e.ure = fold(e.ure, bs[k].ure, y.exp, &sat);
+      e.uim = fold(e.uim, bs[k].uim, y.exp, &sat);
+      e.vre = fold(e.vre, bs[k].vre, y.exp, &sat);
+      e.vim = fold(e.vim, bs[k].vim, y.exp, &sat);
+      e.s0 = fold(e.s0, bs[k].s0, y.exp, &sat);
+      e.s1 = fold(e.s1, bs[k].s1, y.exp, &sat);
+      e.s2 = fold(e.s2, bs[k].s2, y.exp, &sat);
+    }
+  }
+  if (sat) error("NUM_CH %d: epoch sums saturated", m);
+
+  std::vector<ModeEst> modes;
+  for (int k = 0; k < m / 2; ++k) {
+    const ModeEst e = solve_mode(epoch[k], kHoldLog2);
+    const DoubleSolve d = solve_double(epoch[k]);
+    if (e.held || !d.ok) error("NUM_CH %d mode %d held", m, k + 1);
+    double tol_a = 0;
+    double tol_b = 0;
+    solve_tolerance(epoch[k], d, &tol_a, &tol_b);
+    const double da = std::max(std::abs(e.are - std::ldexp(d.a.real(), 28)), std::abs(e.aim - std::ldexp(d.a.imag(), 28)));
+    const double db = std::max(std::abs(e.bre - std::ldexp(d.beta.real(), 34)), std::abs(e.bim - std::ldexp(d.beta.imag(), 34)));
+    if (da > tol_a || db > tol_b)
+      error("NUM_CH %d mode %d: integer solve off the double solve by %.1f, %.1f (tolerance %.1f, %.1f)", m, k + 1, da,
+            db, tol_a, tol_b);
+    modes.push_back(e);
+  }
+  std::vector<int64_t> ge(m), te(m);
+  channel_estimates(modes, m, ge.data(), te.data());
+
+  double gmean = 0;
+  double tmean = 0;
+  for (int c = 0; c < m; ++c) {
+    gmean += gain[c] / m;
+    tmean += skew[c] / m;
+  }
+  std::vector<cplx> ref_a(m / 2);
+  std::vector<cplx> ref_b(m / 2);
+  for (int k = 0; k < m / 2; ++k) {
+    const std::vector<double>& t = ref_sums[k];
+    const double det = t[4] * t[6] - t[5] * t[5];
+    const cplx u(t[0], t[1]);
+    const cplx v(t[2], t[3]);
+    ref_a[k] = (t[6] * u - t[5] * v) / det;
+    ref_b[k] = (t[4] * v - t[5] * u) / det * cplx(0, -kNb / (2 * kPi));
+  }
+
+  double worst_g = 0;
+  double worst_t = 0;
+  double ref_g = 0;
+  double ref_t = 0;
+  for (int c = 0; c < m; ++c) {
+    const double gerr = ge[c] / std::ldexp(1.0, 28) - (gain[c] - gmean);
+    const double terr = te[c] / std::ldexp(1.0, 26) - (skew[c] - tmean);
+    worst_g = std::max(worst_g, std::abs(gerr));
+    worst_t = std::max(worst_t, std::abs(terr));
+    double gref = 0;
+    double tref = 0;
+    for (int k = 1; k <= m / 2; ++k) {
+      const double mult = k < m / 2 ? 2 : 1;
+      const cplx rot = std::polar(1.0, 2 * kPi * k * c / m);
+      gref += mult * (ref_a[k - 1] * rot).real();
+      tref += mult * (ref_b[k - 1] * rot).real();
+    }
+    ref_g = std::max(ref_g, std::abs(gref - (gain[c] - gmean)));
+    ref_t = std::max(ref_t, std::abs(tref - (skew[c] - tmean)));
+  }
+  // stated tolerances, against a spread of +-2e-3: the double chain within 5e-5 of gain and
+  // of a sample period, the integer chain within 4e-4 of gain and 1e-4 of a sample period
+  std::printf("  NUM_CH %d: worst gain error %.2e, skew error %.2e sample; double chain %.2e, %.2e\n", m, worst_g,
+              worst_t, ref_g, ref_t);
+  if (ref_g > 5e-5 || ref_t > 5e-5) error("NUM_CH %d: double chain off the known mismatch", m);
+  if (worst_g > 4e-4 || worst_t > 1e-4) error("NUM_CH %d: estimates off the known mismatch", m);
+  return errors == 0;
+}
+
+bool case_recover_4() { return recover(4); }
+bool case_recover_8() { return recover(8); }
+bool case_recover_16() { return recover(16); }
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc > 1) rng.seed(std::strtoull(argv[1], nullptr, 10));
+  const std::vector<std::pair<std::string, std::function<bool()>>> cases = {
+      {"tables", case_tables},
+      {"transform_random", case_transform_random},
+      {"transform_extreme", case_transform_extreme},
+      {"block_sums", case_block_sums},
+      {"power", case_power},
+      {"fold", case_fold},
+      {"weights", case_weights},
+      {"solve_sums", case_solve_sums},
+      {"channel_estimates", case_channel_estimates},
+      {"recover_ch4", case_recover_4},
+      {"recover_ch8", case_recover_8},
+      {"recover_ch16", case_recover_16},
+  };
+  int passed = 0;
+  int failed = 0;
+  for (const auto& c : cases) {
+    errors = 0;
+    const bool ok = c.second();
+    std::printf("%s %s\n", ok ? "PASS" : "FAIL", c.first.c_str());
+    ok ? ++passed : ++failed;
+  }
+  std::printf("END\n");
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
