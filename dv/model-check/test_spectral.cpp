@@ -833,6 +833,278 @@ bool case_recover_4() { return recover(4); }
 bool case_recover_8() { return recover(8); }
 bool case_recover_16() { return recover(16); }
 
+
+// estimator control on a scripted stream
+
+uint64_t mix(uint64_t x) {
+  x += 0x9e3779b97f4a7c15ull;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ull;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebull;
+  return x ^ (x >> 31);
+}
+
+// the sample of one lane of one slot, a function of the slot so that a block can be rebuilt
+int32_t sample_at(uint64_t slot, int lane) {
+  const double t = static_cast<double>(slot * 16 + lane);
+  const double v = 1500.0 * std::cos(2 * kPi * 0.31 * t) + 700.0 * std::cos(2 * kPi * 0.137 * t + 1.0) +
+                   static_cast<double>(static_cast<int>(mix(slot * 16 + lane) % 201) - 100);
+  return clip13(v);
+}
+
+struct Script {
+  int num_ch = 8;
+  uint64_t first_window = 100;  // slot of the first window start
+  uint64_t window_len = 8192;
+  uint64_t verdict_delay = 300;
+  int est_log2 = 3;
+  int form_slots = 5000;
+  uint64_t reject_slot = UINT64_MAX;   // a word the gate refuses
+  uint64_t blind_qual = UINT64_MAX;    // a qualifier block judged blind (1 is the first)
+  uint64_t restart_slot = UINT64_MAX;
+  uint64_t ineligible_window = UINT64_MAX;  // index of a window judged ineligible
+};
+
+EstimatorSlot slot_input(const Script& sc, uint64_t t) {
+  EstimatorSlot in;
+  for (int l = 0; l < 16; ++l) in.s[l] = sample_at(t, l);
+  in.accepted = t != sc.reject_slot;
+  const uint64_t qual_len = 16 * sc.num_ch;
+  if (t >= sc.first_window) {
+    const uint64_t rel = t - sc.first_window;
+    in.window_start = rel % sc.window_len == 0;
+    in.qual_start = rel % qual_len == 0;
+    // verdict of qualifier block q arrives 40 slots after its end
+    if (rel >= qual_len + 40 && (rel - 40) % qual_len == 0) {
+      const uint64_t q = (rel - 40) / qual_len;
+      in.qual_verdict = true;
+      in.qual_blind = q == sc.blind_qual;
+    }
+    if (rel >= sc.window_len && rel % sc.window_len == sc.verdict_delay) {
+      in.verdict = true;
+      in.eligible = rel / sc.window_len - 1 != sc.ineligible_window;
+    }
+  }
+  in.restart = t == sc.restart_slot;
+  in.gain_skew_swap = in.restart;
+  in.est_log2 = sc.est_log2;
+  in.est_cold_log2 = sc.est_log2;
+  in.floor_log2 = kFloorLog2;
+  return in;
+}
+
+void block_at(uint64_t capture, int32_t s[kNb]) {
+  for (int w = 0; w < 32; ++w) {
+    for (int l = 0; l < 16; ++l) s[w * 16 + l] = sample_at(capture + w, l);
+  }
+}
+
+// weights after every forming, with the first slot they are in force
+struct Formed {
+  uint64_t slot;
+  std::vector<uint16_t> r;
+};
+std::vector<Formed> formed;
+
+bool run_estimator(const Script& sc, uint64_t slots, Estimator& est) {
+  bool was_forming = false;
+  formed.clear();
+  for (uint64_t t = 0; t < slots; ++t) {
+    est.step(slot_input(sc, t));
+    if (was_forming && !est.forming()) formed.push_back(Formed{t, std::vector<uint16_t>(est.weights(), est.weights() + 256)});
+    was_forming = est.forming();
+  }
+  if (est.late_qualifier()) error("a pass started before its qualifier verdict");
+  return errors == 0;
+}
+
+// independent bookkeeping of the same script, from the timeline and epoch rules
+bool check_estimator(const Script& sc, const Estimator& est) {
+  const uint64_t W = sc.window_len;
+  auto window_of = [&](uint64_t t) { return (t - sc.first_window) / W; };
+  auto in_gap = [&](uint64_t t) {
+    const uint64_t rel = t - sc.first_window;
+    return rel >= W && rel % W <= sc.verdict_delay;
+  };
+
+  uint64_t first_end_slot = UINT64_MAX;
+  for (const VerdictRecord& r : est.verdicts) {
+    if (r.epoch_end) {
+      first_end_slot = r.slot;
+      break;
+    }
+  }
+
+  // captures every 2048 slots from the first window start, none from an epoch end to forming end
+  uint64_t expect = sc.first_window;
+  size_t v = 0;
+  uint64_t blocked_from = UINT64_MAX;
+  uint64_t blocked_to = 0;
+  for (const VerdictRecord& r : est.verdicts) {
+    if (r.epoch_end && blocked_from == UINT64_MAX) blocked_from = r.slot;
+  }
+  for (const BlockRecord& b : est.blocks) {
+    while (expect >= blocked_from && expect < blocked_to) expect += kSlotPeriod;
+    if (b.capture != expect && !(blocked_from != UINT64_MAX && b.capture > blocked_from && expect >= blocked_from)) {
+      error("capture at %lu, expected %lu", static_cast<unsigned long>(b.capture), static_cast<unsigned long>(expect));
+    }
+    expect = b.capture + kSlotPeriod;
+    if (b.completion != b.capture + kCompletion) error("completion of %lu at %lu", static_cast<unsigned long>(b.capture), static_cast<unsigned long>(b.completion));
+    const bool gap = in_gap(b.completion);
+    if (gap != ((b.drops & kDropVerdict) != 0))
+      error("block %lu completing at %lu: verdict-gap drop %d", static_cast<unsigned long>(b.capture),
+            static_cast<unsigned long>(b.completion), (b.drops & kDropVerdict) != 0);
+    const bool rejected = sc.reject_slot >= b.capture && sc.reject_slot < b.capture + 32;
+    if (rejected != ((b.drops & kDropWord) != 0)) error("block %lu: word drop", static_cast<unsigned long>(b.capture));
+    const uint64_t qual = (b.capture - sc.first_window) / (16 * sc.num_ch) + 1;
+    const bool blind = qual == sc.blind_qual;
+    if (blind != ((b.drops & kDropBlind) != 0)) error("block %lu: blind drop", static_cast<unsigned long>(b.capture));
+    if (b.p_added == (rejected || blind)) error("block %lu: P rule", static_cast<unsigned long>(b.capture));
+    const bool restarted = sc.restart_slot > b.capture && sc.restart_slot <= b.completion;
+    if (restarted != ((b.drops & kDropRestart) != 0)) error("block %lu: restart drop", static_cast<unsigned long>(b.capture));
+    if (b.used != (b.drops == 0)) error("block %lu: used flag", static_cast<unsigned long>(b.capture));
+    bool epoch_end = false;
+    for (const VerdictRecord& r : est.verdicts) epoch_end |= r.epoch_end && r.slot >= b.capture && r.slot < b.completion;
+    if (epoch_end != ((b.drops & kDropEpoch) != 0)) error("block %lu: epoch drop", static_cast<unsigned long>(b.capture));
+    if (b.folded != (b.used && b.capture > first_end_slot)) error("block %lu: fold", static_cast<unsigned long>(b.capture));
+    ++v;
+  }
+  if (est.est_drop() + est.est_used() != est.blocks.size()) error("EST_DROP and used do not add up");
+
+  // first epoch: P of the first 16 or more P blocks, then the weights from it
+  uint64_t p_ref[256] = {};
+  uint32_t p_blocks = 0;
+  const VerdictRecord* first_end = nullptr;
+  for (const VerdictRecord& r : est.verdicts) {
+    if (r.epoch_end) {
+      first_end = &r;
+      break;
+    }
+  }
+  if (!first_end || !first_end->first_epoch) {
+    error("no first epoch end");
+    return false;
+  }
+  for (const BlockRecord& b : est.blocks) {
+    if (b.capture > first_end->slot) break;
+    if (!b.p_added) continue;
+    int32_t s[kNb];
+    block_at(b.capture, s);
+    power_add(p_ref, transform(s));
+    if (b.capture + kPassStart <= first_end->slot) ++p_blocks;
+  }
+  if (p_blocks < 16 || first_end->p_blocks != p_blocks) error("first epoch ends with %u P blocks, counted %u", first_end->p_blocks, p_blocks);
+  uint16_t r_ref[256];
+  form_weights(p_ref, sc.num_ch, kFloorLog2, r_ref);
+  for (int f = 0; f < 256; ++f) {
+    if (formed.empty() || formed[0].r[f] != r_ref[f]) {
+      error("r[%d] after the first forming differs from the weights of the first epoch's P", f);
+      break;
+    }
+  }
+
+  // later epochs: fold the used blocks into their windows and the eligible windows into the epoch
+  std::vector<ModeSums> epoch(sc.num_ch / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
+  uint32_t count = 0;
+  bool ended = false;
+  bool sat = false;
+  int checked = 0;
+  for (const VerdictRecord& r : est.verdicts) {
+    if (r.slot <= first_end->slot) continue;
+    if (ended) {
+      epoch.assign(sc.num_ch / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
+      count = 0;
+      ended = false;
+    }
+    const uint64_t judged = window_of(r.slot) - 1;
+    if (sc.restart_slot != UINT64_MAX && r.slot > sc.restart_slot && window_of(sc.restart_slot) <= judged + 1 &&
+        sc.restart_slot <= r.slot && sc.restart_slot > r.slot - W) {
+      epoch.assign(sc.num_ch / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
+      count = 0;
+    }
+    if (judged != sc.ineligible_window) {
+      for (const BlockRecord& b : est.blocks) {
+        if (!b.folded || window_of(b.completion) != judged) continue;
+        if (b.completion < sc.restart_slot && sc.restart_slot <= r.slot) continue;
+        int32_t s[kNb];
+        block_at(b.capture, s);
+        const Spectrum y = transform(s);
+        std::vector<uint16_t> r_in(r_ref, r_ref + 256);
+        for (const Formed& fm : formed) {
+          if (fm.slot <= b.capture) r_in = fm.r;
+        }
+        const std::vector<ModeSums> bs = block_sums(y, r_in.data(), sc.num_ch);
+        for (int k = 0; k < sc.num_ch / 2; ++k) {
+          epoch[k].ure = fold(epoch[k].ure, bs[k].ure, y.exp, &sat);
+          epoch[k].uim = fold(epoch[k].uim, bs[k].uim, y.exp, &sat);
+          epoch[k].vre = fold(epoch[k].vre, bs[k].vre, y.exp, &sat);
+          epoch[k].vim = fold(epoch[k].vim, bs[k].vim, y.exp, &sat);
+          epoch[k].s0 = fold(epoch[k].s0, bs[k].s0, y.exp, &sat);
+          epoch[k].s1 = fold(epoch[k].s1, bs[k].s1, y.exp, &sat);
+          epoch[k].s2 = fold(epoch[k].s2, bs[k].s2, y.exp, &sat);
+        }
+        ++count;
+      }
+    }
+    const bool end = judged != sc.ineligible_window && count >= (1u << sc.est_log2);
+    if (end != r.epoch_end) error("verdict at %lu: epoch end %d, expected %d", static_cast<unsigned long>(r.slot), r.epoch_end, end);
+    if (r.folded != count) error("verdict at %lu: %u folded blocks, expected %u", static_cast<unsigned long>(r.slot), r.folded, count);
+    for (int k = 0; k < sc.num_ch / 2; ++k) {
+      const ModeSums& a = r.sums[k];
+      const ModeSums& b = epoch[k];
+      if (a.ure != b.ure || a.uim != b.uim || a.vre != b.vre || a.vim != b.vim || a.s0 != b.s0 || a.s1 != b.s1 || a.s2 != b.s2)
+        error("verdict at %lu: epoch sums of mode %d differ", static_cast<unsigned long>(r.slot), k + 1);
+    }
+    ++checked;
+    if (end) ended = true;
+  }
+  if (checked == 0) error("no verdict after the first epoch was checked");
+  return errors == 0;
+}
+
+bool case_estimator_plain() {
+  Script sc;
+  Estimator est(sc.num_ch, sc.form_slots);
+  run_estimator(sc, 200000, est);
+  check_estimator(sc, est);
+  int epochs = 0;
+  for (const VerdictRecord& r : est.verdicts) epochs += r.epoch_end;
+  std::printf("  %zu blocks, %u used, %u dropped, %d epoch ends\n", est.blocks.size(), est.est_used(), est.est_drop(), epochs);
+  if (epochs < 2) error("fewer than two epoch ends");
+  return errors == 0;
+}
+
+bool case_estimator_drops() {
+  Script sc;
+  sc.reject_slot = sc.first_window + 3 * 2048 + 17;
+  sc.blind_qual = (5 * 2048) / (16 * sc.num_ch) + 1;
+  sc.ineligible_window = 9;
+  sc.restart_slot = sc.first_window + 12 * sc.window_len;
+  Estimator est(sc.num_ch, sc.form_slots);
+  run_estimator(sc, 200000, est);
+  check_estimator(sc, est);
+  return errors == 0;
+}
+
+// windows of 2,048 and 4,096 slots: the completion at 4,160 falls 64 slots after a window
+// start, before the verdict, for every block or for every other block
+bool case_estimator_short_windows() {
+  const uint64_t lens[2] = {2048, 4096};
+  for (uint64_t len : lens) {
+    Script sc;
+    sc.window_len = len;
+    sc.verdict_delay = 200;
+    Estimator est(sc.num_ch, sc.form_slots);
+    run_estimator(sc, 60000, est);
+    uint32_t gap = 0;
+    for (const BlockRecord& b : est.blocks) gap += (b.drops & kDropVerdict) != 0;
+    std::printf("  windows of %lu slots: %zu blocks, %u dropped for completing between a window end and its verdict\n",
+                static_cast<unsigned long>(len), est.blocks.size(), gap);
+    const uint32_t want = len == 2048 ? est.blocks.size() : (est.blocks.size() + 1) / 2;
+    if (gap + 1 < want || gap > want) error("windows of %lu: %u gap drops, expected about %u", static_cast<unsigned long>(len), gap, want);
+  }
+  return errors == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -850,6 +1122,9 @@ int main(int argc, char** argv) {
       {"recover_ch4", case_recover_4},
       {"recover_ch8", case_recover_8},
       {"recover_ch16", case_recover_16},
+      {"estimator_plain", case_estimator_plain},
+      {"estimator_drops", case_estimator_drops},
+      {"estimator_short_windows", case_estimator_short_windows},
   };
   int passed = 0;
   int failed = 0;

@@ -290,7 +290,8 @@ uint32_t power(const Spectrum& y, int f) {
 void power_add(uint64_t p[256], const Spectrum& y) {
   const uint64_t top = (uint64_t{1} << 48) - 1;
   for (int f = 1; f < 256; ++f) {
-    const unsigned __int128 term = (static_cast<unsigned __int128>(power(y, f)) << (2 * y.exp)) >> 16;
+    const unsigned __int128 q = power(y, f);
+    const unsigned __int128 term = (q << (2 * y.exp)) >> 16;
     const uint64_t add = term > top ? top : static_cast<uint64_t>(term);
     const uint64_t sum = p[f] + add;
     p[f] = sum > top ? top : sum;
@@ -410,7 +411,9 @@ void channel_estimates(const std::vector<ModeEst>& modes, int num_ch, int64_t ge
 
 // estimator control
 
-Estimator::Estimator(int num_ch, int form_slots) : num_ch_(num_ch), form_slots_(form_slots) { reset(); }
+Estimator::Estimator(int num_ch, int form_slots) : num_ch_(num_ch), form_slots_(form_slots) {
+  reset();
+}
 
 void Estimator::reset() {
   blocks.clear();
