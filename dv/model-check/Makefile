@@ -5,8 +5,9 @@ SEED ?= 1
 CXX ?= g++
 CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
 
-SOURCES := $(ROOT)/dv/model-check/test_spectral.cpp $(ROOT)/dv/model/tic_model_spectral.cpp
-HEADERS := $(ROOT)/dv/model/tic_model_spectral.h
+SOURCES := $(ROOT)/dv/model-check/test_spectral.cpp $(ROOT)/dv/model/tic_model_spectral.cpp \
+  $(ROOT)/dv/model/tic_model_est.cpp
+HEADERS := $(ROOT)/dv/model/tic_model_spectral.h $(ROOT)/dv/model/tic_model_est.h
 BIN := $(BUILD_DIR)/test_spectral
 
 .DEFAULT_GOAL := test

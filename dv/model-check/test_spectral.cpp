@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "tic_model_est.h"
 #include "tic_model_spectral.h"
 
 using namespace tic::spectral;
@@ -516,25 +517,30 @@ DoubleSolve solve_double(const ModeSums& s) {
   return d;
 }
 
-// each normalised sum is floored to one unit of 2^ns, and the mantissas of the
-// numerator and of the reciprocal carry about 2^-22 each
+// first-order bound: every primed value carries at most half a unit of its group, and the
+// mantissas of the numerator and of the reciprocal carry about 2^-22 each
 void solve_tolerance(const ModeSums& sums, const DoubleSolve& d, double* tol_a, double* tol_b) {
-  uint64_t mx = 0;
-  for (int64_t x : {sums.ure, sums.uim, sums.vre, sums.vim, sums.s0, sums.s1, sums.s2})
-    mx |= x < 0 ? uint64_t{0} - static_cast<uint64_t>(x) : static_cast<uint64_t>(x);
-  const double unit = std::ldexp(1.0, 63 - __builtin_clzll(mx) - 30);
-  const double n0 = sums.s0 / unit;
-  const double n1 = std::abs(static_cast<double>(sums.s1)) / unit;
-  const double n2 = sums.s2 / unit;
-  const double nu = std::abs(cplx(sums.ure, sums.uim)) / unit;
-  const double nv = std::abs(cplx(sums.vre, sums.vim)) / unit;
+  auto mag = [](int64_t x) {
+    return x < 0 ? uint64_t{0} - static_cast<uint64_t>(x) : static_cast<uint64_t>(x);
+  };
+  auto lead = [](uint64_t x) { return 63 - __builtin_clzll(x); };
+  const uint64_t m0 = mag(sums.ure) | mag(sums.uim) | (sums.s0 > 0 ? mag(sums.s0) : 0);
+  const uint64_t m1 = mag(sums.vre) | mag(sums.vim) | mag(sums.s1);
+  const uint64_t m2 = sums.s2 > 0 ? mag(sums.s2) : 0;
+  int ns = -1000;
+  if (m0) ns = std::max(ns, lead(m0) - 29);
+  if (m1) ns = std::max(ns, lead(m1) - 37);
+  if (m2) ns = std::max(ns, lead(m2) - 45);
+  const double u0 = std::ldexp(1.0, ns);
+  const double n0 = sums.s0 / u0;
+  const double n1 = std::abs(static_cast<double>(sums.s1)) / (u0 * 256.0);
+  const double n2 = sums.s2 / (u0 * 65536.0);
   const double ndet = n0 * n2 - n1 * n1;
   const double an = std::abs(d.a);
-  const double bn = std::abs(d.beta);
-  *tol_a = 2.0 * ((nu + nv + n1 + n2 + an * (n0 + n2 + 2 * n1)) / ndet + an * std::ldexp(1.0, -21)) *
-               std::ldexp(1.0, 28) + 1.0;
-  *tol_b = 2.0 * ((nu + nv + n0 + n1 + bn * (n0 + n2 + 2 * n1)) / ndet + bn * std::ldexp(1.0, -21)) *
-               std::ldexp(1.0, 34) + 1.0;
+  const double cn = std::abs(d.beta) * 256.0;
+  const double spread = 0.71 * (1.0 + an + cn) / ndet;
+  *tol_a = 2.0 * ((n2 + n1) * spread + an * std::ldexp(1.0, -21)) * std::ldexp(1.0, 28) + 1.0;
+  *tol_b = 2.0 * ((n0 + n1) * spread + cn * std::ldexp(1.0, -21)) * std::ldexp(1.0, 26) + 1.0;
 }
 
 bool case_solve_sums() {
@@ -549,26 +555,28 @@ bool case_solve_sums() {
   const ModeEst t = solve_mode(tiny, kHoldLog2);
   if (!t.held || t.are || t.aim || t.bre || t.bim) error("a small sum against large S0 not held or not zero");
 
-  // hold threshold: det / D just above and below 2^-HOLD_LOG2
+  // hold threshold: det / D just above and below 2^-HOLD_LOG2, with S1 and S2 at the scale
+  // of |nu| and nu^2 over S0
   for (int hold = 4; hold <= 20; hold += 4) {
     const int64_t s0 = int64_t{1} << 30;
-    const int64_t s2 = int64_t{1} << 30;
+    const int64_t s2 = int64_t{1} << 46;
     const double frac_keep = std::ldexp(1.0, -hold + 1);
     const double frac_held = std::ldexp(1.0, -hold - 2);
-    const int64_t s1_keep = static_cast<int64_t>(std::sqrt(1.0 - frac_keep) * s0);
-    const int64_t s1_held = static_cast<int64_t>(std::sqrt(1.0 - frac_held) * s0);
+    const int64_t s1_keep = static_cast<int64_t>(std::sqrt(1.0 - frac_keep) * std::ldexp(1.0, 38));
+    const int64_t s1_held = static_cast<int64_t>(std::sqrt(1.0 - frac_held) * std::ldexp(1.0, 38));
     if (solve_mode(ModeSums{s0, 0, 0, 0, s0, s1_keep, s2}, hold).held) error("HOLD_LOG2 %d: kept case held", hold);
     if (!solve_mode(ModeSums{s0, 0, 0, 0, s0, s1_held, s2}, hold).held) error("HOLD_LOG2 %d: held case kept", hold);
   }
 
-  // random well-conditioned sums over the whole 64-bit range
+  // random well-conditioned sums over the whole 64-bit range, S2 near nu^2 S0 for a mean
+  // |nu| from 16 to 256
   double worst_a = 0;
   double worst_b = 0;
   for (int trial = 0; trial < 20000; ++trial) {
-    const int bits = 20 + static_cast<int>(rng() % 43);
+    const int bits = 20 + static_cast<int>(rng() % 27);
     const double scale = std::ldexp(1.0, bits);
     const double s0 = uniform(0.3, 1.0) * scale;
-    const double s2 = uniform(0.3, 1.0) * scale * (trial % 2 ? 1.0 : 0.01);
+    const double s2 = s0 * std::ldexp(uniform(1.0, 4.0), 8 + 2 * static_cast<int>(rng() % 4));
     const double rho = uniform(-0.9, 0.9);
     const double s1 = rho * std::sqrt(s0 * s2);
     const cplx a(uniform(-1, 1) * std::ldexp(1.0, -static_cast<int>(rng() % 14)),
@@ -834,7 +842,7 @@ bool case_recover_8() { return recover(8); }
 bool case_recover_16() { return recover(16); }
 
 
-// estimator control on a scripted stream
+// control of the spectral path on a scripted stream of word slots
 
 uint64_t mix(uint64_t x) {
   x += 0x9e3779b97f4a7c15ull;
@@ -846,50 +854,46 @@ uint64_t mix(uint64_t x) {
 // the sample of one lane of one slot, a function of the slot so that a block can be rebuilt
 int32_t sample_at(uint64_t slot, int lane) {
   const double t = static_cast<double>(slot * 16 + lane);
-  const double v = 1500.0 * std::cos(2 * kPi * 0.31 * t) + 700.0 * std::cos(2 * kPi * 0.137 * t + 1.0) +
+  const double v = 1500.0 * std::cos(2 * kPi * 0.31 * t) +
+                   700.0 * std::cos(2 * kPi * 0.137 * t + 1.0) +
                    static_cast<double>(static_cast<int>(mix(slot * 16 + lane) % 201) - 100);
   return clip13(v);
 }
 
+// slots count from the first window start; windows start at multiples of window_len
 struct Script {
   int num_ch = 8;
-  uint64_t first_window = 100;  // slot of the first window start
   uint64_t window_len = 8192;
   uint64_t verdict_delay = 300;
+  uint64_t qual_delay = 40;  // block verdict after the block's last slot
   int est_log2 = 3;
-  int form_slots = 5000;
-  uint64_t reject_slot = UINT64_MAX;   // a word the gate refuses
-  uint64_t blind_qual = UINT64_MAX;    // a qualifier block judged blind (1 is the first)
-  uint64_t restart_slot = UINT64_MAX;
-  uint64_t ineligible_window = UINT64_MAX;  // index of a window judged ineligible
+  int cold_log2 = 3;
+  int cold_verdicts = 0;  // verdicts given with the cold flag after the first epoch end
+  uint64_t reject_slot = UINT64_MAX;     // a word the gate refuses
+  uint64_t bypass_slot = UINT64_MAX;     // a bypass word
+  uint64_t ovr_slot = UINT64_MAX;        // a word with an overrange flag
+  uint64_t blind_block = UINT64_MAX;     // a qualifier block that fails
+  uint64_t restart_window = UINT64_MAX;  // window whose start is a restart
+  uint64_t ineligible_window = UINT64_MAX;
 };
 
-EstimatorSlot slot_input(const Script& sc, uint64_t t) {
-  EstimatorSlot in;
-  for (int l = 0; l < 16; ++l) in.s[l] = sample_at(t, l);
-  in.accepted = t != sc.reject_slot;
-  const uint64_t qual_len = 16 * sc.num_ch;
-  if (t >= sc.first_window) {
-    const uint64_t rel = t - sc.first_window;
-    in.window_start = rel % sc.window_len == 0;
-    in.qual_start = rel % qual_len == 0;
-    // verdict of qualifier block q arrives 40 slots after its end
-    if (rel >= qual_len + 40 && (rel - 40) % qual_len == 0) {
-      const uint64_t q = (rel - 40) / qual_len;
-      in.qual_verdict = true;
-      in.qual_blind = q == sc.blind_qual;
-    }
-    if (rel >= sc.window_len && rel % sc.window_len == sc.verdict_delay) {
-      in.verdict = true;
-      in.eligible = rel / sc.window_len - 1 != sc.ineligible_window;
-    }
-  }
-  in.restart = t == sc.restart_slot;
-  in.gain_skew_swap = in.restart;
-  in.est_log2 = sc.est_log2;
-  in.est_cold_log2 = sc.est_log2;
-  in.floor_log2 = kFloorLog2;
-  return in;
+uint64_t qual_len(const Script& sc) { return 16 * static_cast<uint64_t>(sc.num_ch); }
+
+bool bad_word(const Script& sc, uint64_t t) {
+  return t == sc.reject_slot || t == sc.bypass_slot || t == sc.ovr_slot;
+}
+
+tic::StatsEvent word_at(const Script& sc, uint64_t t) {
+  tic::StatsEvent e;
+  e.block = t / qual_len(sc);
+  e.wstart = t % sc.window_len == 0;
+  e.restart = e.wstart && t / sc.window_len == sc.restart_window;
+  e.valid = true;
+  e.accepted = t != sc.reject_slot;
+  e.bypass = t == sc.bypass_slot;
+  e.ovr = t == sc.ovr_slot ? 0x0100 : 0;
+  for (int l = 0; l < 16; ++l) e.s[l] = static_cast<int16_t>(sample_at(t, l));
+  return e;
 }
 
 void block_at(uint64_t capture, int32_t s[kNb]) {
@@ -898,211 +902,300 @@ void block_at(uint64_t capture, int32_t s[kNb]) {
   }
 }
 
-// weights after every forming, with the first slot they are in force
-struct Formed {
+struct Verdict {
   uint64_t slot;
-  std::vector<uint16_t> r;
+  bool eligible;
+  bool cold;
+  bool ends;
 };
-std::vector<Formed> formed;
 
-bool run_estimator(const Script& sc, uint64_t slots, Estimator& est) {
-  bool was_forming = false;
-  formed.clear();
+// drives the path and keeps what it reported at every verdict
+std::vector<Verdict> run_path(const Script& sc, uint64_t slots, tic::SpectralPath& sp) {
+  std::vector<Verdict> out;
+  tic::EstCfg cfg;
+  cfg.est_log2 = sc.est_log2;
+  cfg.est_cold_log2 = sc.cold_log2;
+  cfg.floor_log2 = kFloorLog2;
+  int ends = 0;
   for (uint64_t t = 0; t < slots; ++t) {
-    est.step(slot_input(sc, t));
-    if (was_forming && !est.forming()) formed.push_back(Formed{t, std::vector<uint16_t>(est.weights(), est.weights() + 256)});
-    was_forming = est.forming();
+    sp.push(word_at(sc, t));
+    const uint64_t q = qual_len(sc);
+    if (t >= q - 1 + sc.qual_delay && (t - sc.qual_delay + 1) % q == 0) {
+      tic::StatsEvent b;
+      b.block_end = true;
+      b.block = (t - sc.qual_delay + 1) / q - 1;
+      b.pass = b.block != sc.blind_block;
+      sp.push(b);
+    }
+    if (t > sc.window_len && t % sc.window_len == sc.verdict_delay) {
+      const uint64_t judged = t / sc.window_len - 1;
+      const bool eligible = judged != sc.ineligible_window;
+      const bool cold = ends >= 1 && ends <= sc.cold_verdicts;
+      const tic::EpochInput e = sp.verdict(t, eligible, cold, cfg);
+      out.push_back(Verdict{t, eligible, cold, e.ends});
+      if (e.ends) ++ends;
+    }
+    sp.advance(t + 1);
   }
-  if (est.late_qualifier()) error("a pass started before its qualifier verdict");
-  return errors == 0;
+  if (sp.late_verdicts != 0) error("%llu verdicts came before their words", static_cast<unsigned long long>(sp.late_verdicts));
+  return out;
 }
 
-// independent bookkeeping of the same script, from the timeline and epoch rules
-bool check_estimator(const Script& sc, const Estimator& est) {
+// independent bookkeeping of the same script from the timeline and epoch rules
+bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
+                const std::vector<Verdict>& verdicts) {
   const uint64_t W = sc.window_len;
-  auto window_of = [&](uint64_t t) { return (t - sc.first_window) / W; };
-  auto in_gap = [&](uint64_t t) {
-    const uint64_t rel = t - sc.first_window;
-    return rel >= W && rel % W <= sc.verdict_delay;
-  };
+  const int modes = sc.num_ch / 2;
+  using Rec = tic::SpectralPath::Record;
 
-  uint64_t first_end_slot = UINT64_MAX;
-  for (const VerdictRecord& r : est.verdicts) {
-    if (r.epoch_end) {
-      first_end_slot = r.slot;
-      break;
-    }
-  }
+  // epoch ends and forming windows
+  std::vector<uint64_t> ends;
+  for (const Verdict& v : verdicts)
+    if (v.ends) ends.push_back(v.slot);
+  if (ends.size() < 3) error("only %zu epoch ends", ends.size());
+  if (sp.form_records.size() < ends.size() - 1) error("%zu formings for %zu epoch ends", sp.form_records.size(), ends.size());
 
-  // captures every 2048 slots from the first window start, none from an epoch end to forming end
-  uint64_t expect = sc.first_window;
-  size_t v = 0;
-  uint64_t blocked_from = UINT64_MAX;
-  uint64_t blocked_to = 0;
-  for (const VerdictRecord& r : est.verdicts) {
-    if (r.epoch_end && blocked_from == UINT64_MAX) blocked_from = r.slot;
-  }
-  for (const BlockRecord& b : est.blocks) {
-    while (expect >= blocked_from && expect < blocked_to) expect += kSlotPeriod;
-    if (b.capture != expect && !(blocked_from != UINT64_MAX && b.capture > blocked_from && expect >= blocked_from)) {
-      error("capture at %lu, expected %lu", static_cast<unsigned long>(b.capture), static_cast<unsigned long>(expect));
+  // every capture slot from 512 on, except from an epoch end until its weights are formed
+  auto blocked = [&](uint64_t t) {
+    for (size_t i = 0; i < ends.size(); ++i) {
+      const uint64_t end = i < sp.form_records.size() ? sp.form_records[i].end : UINT64_MAX;
+      if (t >= ends[i] && t < end) return true;
     }
-    expect = b.capture + kSlotPeriod;
-    if (b.completion != b.capture + kCompletion) error("completion of %lu at %lu", static_cast<unsigned long>(b.capture), static_cast<unsigned long>(b.completion));
-    const bool gap = in_gap(b.completion);
-    if (gap != ((b.drops & kDropVerdict) != 0))
-      error("block %lu completing at %lu: verdict-gap drop %d", static_cast<unsigned long>(b.capture),
-            static_cast<unsigned long>(b.completion), (b.drops & kDropVerdict) != 0);
-    const bool rejected = sc.reject_slot >= b.capture && sc.reject_slot < b.capture + 32;
-    if (rejected != ((b.drops & kDropWord) != 0)) error("block %lu: word drop", static_cast<unsigned long>(b.capture));
-    const uint64_t qual = (b.capture - sc.first_window) / (16 * sc.num_ch) + 1;
-    const bool blind = qual == sc.blind_qual;
-    if (blind != ((b.drops & kDropBlind) != 0)) error("block %lu: blind drop", static_cast<unsigned long>(b.capture));
-    if (b.p_added == (rejected || blind)) error("block %lu: P rule", static_cast<unsigned long>(b.capture));
-    const bool restarted = sc.restart_slot > b.capture && sc.restart_slot <= b.completion;
-    if (restarted != ((b.drops & kDropRestart) != 0)) error("block %lu: restart drop", static_cast<unsigned long>(b.capture));
-    if (b.used != (b.drops == 0)) error("block %lu: used flag", static_cast<unsigned long>(b.capture));
-    bool epoch_end = false;
-    for (const VerdictRecord& r : est.verdicts) epoch_end |= r.epoch_end && r.slot >= b.capture && r.slot < b.completion;
-    if (epoch_end != ((b.drops & kDropEpoch) != 0)) error("block %lu: epoch drop", static_cast<unsigned long>(b.capture));
-    if (b.folded != (b.used && b.capture > first_end_slot)) error("block %lu: fold", static_cast<unsigned long>(b.capture));
-    ++v;
-  }
-  if (est.est_drop() + est.est_used() != est.blocks.size()) error("EST_DROP and used do not add up");
-
-  // first epoch: P of the first 16 or more P blocks, then the weights from it
-  uint64_t p_ref[256] = {};
-  uint32_t p_blocks = 0;
-  const VerdictRecord* first_end = nullptr;
-  for (const VerdictRecord& r : est.verdicts) {
-    if (r.epoch_end) {
-      first_end = &r;
-      break;
-    }
-  }
-  if (!first_end || !first_end->first_epoch) {
-    error("no first epoch end");
     return false;
+  };
+  // forming starts after the epoch end once no pass runs, and lasts form_slots
+  std::vector<uint64_t> pass_starts;
+  for (const Rec& b : sp.records)
+    if (b.pass_run) pass_starts.push_back(b.capture + 2048);
+  for (size_t i = 0; i < sp.form_records.size() && i < ends.size(); ++i) {
+    uint64_t t = ends[i] + 1;
+    for (uint64_t ps : pass_starts)
+      if (ps <= ends[i] && ps + sp.pass_slots > t) t = ps + sp.pass_slots;
+    if (sp.form_records[i].start != t) error("forming %zu starts at %llu, expected %llu", i, static_cast<unsigned long long>(sp.form_records[i].start), static_cast<unsigned long long>(t));
+    if (sp.form_records[i].end != sp.form_records[i].start + sp.form_slots) error("forming %zu length", i);
   }
-  for (const BlockRecord& b : est.blocks) {
-    if (b.capture > first_end->slot) break;
+
+  size_t next = 0;
+  for (uint64_t c = 512; c + 4160 < slots; c += 2048) {
+    if (blocked(c)) continue;
+    if (next >= sp.records.size() || sp.records[next].capture != c) {
+      error("no block captured at %llu", static_cast<unsigned long long>(c));
+      return false;
+    }
+    const Rec& b = sp.records[next++];
+    if (b.completion != c + 4160) error("block %llu completes at %llu", static_cast<unsigned long long>(c), static_cast<unsigned long long>(b.completion));
+    bool bad = false;
+    for (uint64_t t = c; t < c + 32; ++t) bad |= bad_word(sc, t);
+    const bool blind = c / qual_len(sc) == sc.blind_block;
+    bool gap = false;
+    for (const Verdict& v : verdicts) gap |= b.completion >= v.slot - sc.verdict_delay && b.completion <= v.slot;
+    const uint64_t restart = sc.restart_window * W;
+    const bool restarted = sc.restart_window != UINT64_MAX && restart > c && restart <= b.completion;
+    bool epoch = false;
+    for (uint64_t e : ends) epoch |= e > c && e <= b.completion;
+    const unsigned want = (bad ? 1u : 0u) | (blind ? 2u : 0u) | (gap ? 4u : 0u) | (restarted ? 8u : 0u) | (epoch ? 16u : 0u);
+    if (b.drops != want) error("block %llu: drops 0x%x, expected 0x%x", static_cast<unsigned long long>(c), b.drops, want);
+    const bool pass_run = !blocked(c + 2048);
+    if (b.pass_run != pass_run) error("block %llu: pass %d, expected %d", static_cast<unsigned long long>(c), b.pass_run, pass_run);
+    if (b.p_added != (pass_run && !bad && !blind)) error("block %llu: P rule", static_cast<unsigned long long>(c));
+    if (b.folded != (b.drops == 0 && c > ends[0])) error("block %llu: folded %d", static_cast<unsigned long long>(c), b.folded);
+  }
+  if (next != sp.records.size()) error("%zu blocks captured, %zu expected", sp.records.size(), next);
+  uint32_t drops = 0;
+  for (const Rec& b : sp.records) drops += b.drops != 0;
+  if (sp.dropped() != drops) error("EST_DROP %u, %u dropped blocks", sp.dropped(), drops);
+
+  // P and the weights of every forming, from the blocks whose pass started before it
+  uint64_t p[256] = {};
+  size_t form = 0;
+  std::vector<std::vector<uint16_t>> weights;
+  std::vector<uint64_t> in_force;
+  auto close_forming = [&]() {
+    uint16_t r[256];
+    form_weights(p, sc.num_ch, kFloorLog2, r);
+    weights.emplace_back(r, r + 256);
+    in_force.push_back(sp.form_records[form].end);
+    for (int f = 0; f < 256; ++f) {
+      if (sp.form_records[form].r[f] != r[f]) {
+        error("forming %zu: r[%d] %u, expected %u", form, f, sp.form_records[form].r[f], r[f]);
+        break;
+      }
+    }
+    std::fill(p, p + 256, 0);
+    ++form;
+  };
+  for (const Rec& b : sp.records) {
+    const uint64_t ps = b.capture + 2048;
+    while (form < sp.form_records.size() && sp.form_records[form].start <= ps) close_forming();
     if (!b.p_added) continue;
     int32_t s[kNb];
     block_at(b.capture, s);
-    power_add(p_ref, transform(s));
-    if (b.capture + kPassStart <= first_end->slot) ++p_blocks;
-  }
-  if (p_blocks < 16 || first_end->p_blocks != p_blocks) error("first epoch ends with %u P blocks, counted %u", first_end->p_blocks, p_blocks);
-  uint16_t r_ref[256];
-  form_weights(p_ref, sc.num_ch, kFloorLog2, r_ref);
-  for (int f = 0; f < 256; ++f) {
-    if (formed.empty() || formed[0].r[f] != r_ref[f]) {
-      error("r[%d] after the first forming differs from the weights of the first epoch's P", f);
-      break;
-    }
+    power_add(p, transform(s));
   }
 
-  // later epochs: fold the used blocks into their windows and the eligible windows into the epoch
-  std::vector<ModeSums> epoch(sc.num_ch / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
-  uint32_t count = 0;
-  bool ended = false;
+  // the first epoch ends at the first verdict with 16 blocks in P
+  uint32_t before = 0;
+  for (const Rec& b : sp.records) before += b.p_added && b.capture + 2048 < ends[0];
+  uint32_t at_previous = 0;
+  for (const Verdict& v : verdicts) {
+    if (v.slot >= ends[0]) break;
+    at_previous = 0;
+    for (const Rec& b : sp.records) at_previous += b.p_added && b.capture + 2048 < v.slot;
+  }
+  if (before < 16 || at_previous >= 16) error("first epoch ends with %u blocks in P, %u at the verdict before", before, at_previous);
+
+  // epoch sums at every verdict after the first epoch end
+  std::vector<ModeSums> epoch(modes, ModeSums{0, 0, 0, 0, 0, 0, 0});
+  std::vector<ModeSums> window(modes, ModeSums{0, 0, 0, 0, 0, 0, 0});
+  uint64_t count = 0;
+  uint64_t wcount = 0;
+  bool clear_next = false;
   bool sat = false;
+  size_t rec = 0;
   int checked = 0;
-  for (const VerdictRecord& r : est.verdicts) {
-    if (r.slot <= first_end->slot) continue;
-    if (ended) {
-      epoch.assign(sc.num_ch / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
-      count = 0;
-      ended = false;
-    }
-    const uint64_t judged = window_of(r.slot) - 1;
-    if (sc.restart_slot != UINT64_MAX && r.slot > sc.restart_slot && window_of(sc.restart_slot) <= judged + 1 &&
-        sc.restart_slot <= r.slot && sc.restart_slot > r.slot - W) {
-      epoch.assign(sc.num_ch / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
-      count = 0;
-    }
-    if (judged != sc.ineligible_window) {
-      for (const BlockRecord& b : est.blocks) {
-        if (!b.folded || window_of(b.completion) != judged) continue;
-        if (b.completion < sc.restart_slot && sc.restart_slot <= r.slot) continue;
-        int32_t s[kNb];
-        block_at(b.capture, s);
-        const Spectrum y = transform(s);
-        std::vector<uint16_t> r_in(r_ref, r_ref + 256);
-        for (const Formed& fm : formed) {
-          if (fm.slot <= b.capture) r_in = fm.r;
-        }
-        const std::vector<ModeSums> bs = block_sums(y, r_in.data(), sc.num_ch);
-        for (int k = 0; k < sc.num_ch / 2; ++k) {
-          epoch[k].ure = fold(epoch[k].ure, bs[k].ure, y.exp, &sat);
-          epoch[k].uim = fold(epoch[k].uim, bs[k].uim, y.exp, &sat);
-          epoch[k].vre = fold(epoch[k].vre, bs[k].vre, y.exp, &sat);
-          epoch[k].vim = fold(epoch[k].vim, bs[k].vim, y.exp, &sat);
-          epoch[k].s0 = fold(epoch[k].s0, bs[k].s0, y.exp, &sat);
-          epoch[k].s1 = fold(epoch[k].s1, bs[k].s1, y.exp, &sat);
-          epoch[k].s2 = fold(epoch[k].s2, bs[k].s2, y.exp, &sat);
-        }
-        ++count;
+  const uint64_t restart = sc.restart_window == UINT64_MAX ? UINT64_MAX : sc.restart_window * W;
+  auto fold_until = [&](uint64_t limit) {
+    while (rec < sp.records.size() && sp.records[rec].completion < limit) {
+      const Rec& b = sp.records[rec++];
+      if (!b.folded) continue;
+      int32_t s[kNb];
+      block_at(b.capture, s);
+      const Spectrum y = transform(s);
+      const uint64_t ps = b.capture + 2048;
+      size_t wi = weights.size();
+      for (size_t i = 0; i < weights.size(); ++i)
+        if (in_force[i] <= ps) wi = i;
+      if (wi == weights.size()) {
+        error("block %llu folded before any weights", static_cast<unsigned long long>(b.capture));
+        continue;
       }
+      const std::vector<ModeSums> bs = block_sums(y, weights[wi].data(), sc.num_ch);
+      for (int k = 0; k < modes; ++k) {
+        window[k].ure = fold(window[k].ure, bs[k].ure, y.exp, &sat);
+        window[k].uim = fold(window[k].uim, bs[k].uim, y.exp, &sat);
+        window[k].vre = fold(window[k].vre, bs[k].vre, y.exp, &sat);
+        window[k].vim = fold(window[k].vim, bs[k].vim, y.exp, &sat);
+        window[k].s0 = fold(window[k].s0, bs[k].s0, y.exp, &sat);
+        window[k].s1 = fold(window[k].s1, bs[k].s1, y.exp, &sat);
+        window[k].s2 = fold(window[k].s2, bs[k].s2, y.exp, &sat);
+      }
+      ++wcount;
     }
-    const bool end = judged != sc.ineligible_window && count >= (1u << sc.est_log2);
-    if (end != r.epoch_end) error("verdict at %lu: epoch end %d, expected %d", static_cast<unsigned long>(r.slot), r.epoch_end, end);
-    if (r.folded != count) error("verdict at %lu: %u folded blocks, expected %u", static_cast<unsigned long>(r.slot), r.folded, count);
-    for (int k = 0; k < sc.num_ch / 2; ++k) {
-      const ModeSums& a = r.sums[k];
+  };
+  uint64_t previous = 0;
+  for (const Verdict& v : verdicts) {
+    // a restart at a window start clears the window and epoch sums of the blocks before it
+    if (restart != UINT64_MAX && restart > previous && restart <= v.slot) {
+      fold_until(restart);
+      window.assign(modes, ModeSums{0, 0, 0, 0, 0, 0, 0});
+      epoch.assign(modes, ModeSums{0, 0, 0, 0, 0, 0, 0});
+      wcount = 0;
+      count = 0;
+    }
+    fold_until(v.slot);
+    previous = v.slot;
+    if (v.slot <= ends[0]) {
+      window.assign(modes, ModeSums{0, 0, 0, 0, 0, 0, 0});
+      wcount = 0;
+      continue;
+    }
+    if (clear_next) {
+      epoch.assign(modes, ModeSums{0, 0, 0, 0, 0, 0, 0});
+      count = 0;
+      clear_next = false;
+    }
+    if (v.eligible) {
+      for (int k = 0; k < modes; ++k) {
+        epoch[k].ure = add_sat(epoch[k].ure, window[k].ure, &sat);
+        epoch[k].uim = add_sat(epoch[k].uim, window[k].uim, &sat);
+        epoch[k].vre = add_sat(epoch[k].vre, window[k].vre, &sat);
+        epoch[k].vim = add_sat(epoch[k].vim, window[k].vim, &sat);
+        epoch[k].s0 = add_sat(epoch[k].s0, window[k].s0, &sat);
+        epoch[k].s1 = add_sat(epoch[k].s1, window[k].s1, &sat);
+        epoch[k].s2 = add_sat(epoch[k].s2, window[k].s2, &sat);
+      }
+      count += wcount;
+    }
+    window.assign(modes, ModeSums{0, 0, 0, 0, 0, 0, 0});
+    wcount = 0;
+    const uint64_t need = uint64_t{1} << (v.cold ? sc.cold_log2 : sc.est_log2);
+    const bool end = v.eligible && count >= need;
+    if (end != v.ends) error("verdict at %llu: epoch end %d, expected %d", static_cast<unsigned long long>(v.slot), v.ends, end);
+    const tic::SpectralPath::VerdictRecord* r = nullptr;
+    for (const auto& x : sp.verdict_records)
+      if (x.slot == v.slot) r = &x;
+    if (!r) {
+      error("no record of the verdict at %llu", static_cast<unsigned long long>(v.slot));
+      continue;
+    }
+    if (r->folded != count) error("verdict at %llu: %u folded blocks, expected %llu", static_cast<unsigned long long>(v.slot), r->folded, static_cast<unsigned long long>(count));
+    for (int k = 0; k < modes; ++k) {
+      const ModeSums& a = r->sums[k];
       const ModeSums& b = epoch[k];
-      if (a.ure != b.ure || a.uim != b.uim || a.vre != b.vre || a.vim != b.vim || a.s0 != b.s0 || a.s1 != b.s1 || a.s2 != b.s2)
-        error("verdict at %lu: epoch sums of mode %d differ", static_cast<unsigned long>(r.slot), k + 1);
+      if (a.ure != b.ure || a.uim != b.uim || a.vre != b.vre || a.vim != b.vim || a.s0 != b.s0 ||
+          a.s1 != b.s1 || a.s2 != b.s2)
+        error("verdict at %llu: epoch sums of mode %d differ", static_cast<unsigned long long>(v.slot), k + 1);
     }
     ++checked;
-    if (end) ended = true;
+    if (end) clear_next = true;
   }
-  if (checked == 0) error("no verdict after the first epoch was checked");
+  if (checked < 4) error("only %d verdicts after the first epoch end were checked", checked);
   return errors == 0;
 }
 
-bool case_estimator_plain() {
-  Script sc;
-  Estimator est(sc.num_ch, sc.form_slots);
-  run_estimator(sc, 200000, est);
-  check_estimator(sc, est);
-  int epochs = 0;
-  for (const VerdictRecord& r : est.verdicts) epochs += r.epoch_end;
-  std::printf("  %zu blocks, %u used, %u dropped, %d epoch ends\n", est.blocks.size(), est.est_used(), est.est_drop(), epochs);
-  if (epochs < 2) error("fewer than two epoch ends");
+bool path_case(const Script& sc, uint64_t slots, const char* what) {
+  tic::SpectralPath sp(sc.num_ch);
+  sp.keep_records = true;
+  const std::vector<Verdict> verdicts = run_path(sc, slots, sp);
+  check_path(sc, slots, sp, verdicts);
+  int ends = 0;
+  for (const Verdict& v : verdicts) ends += v.ends;
+  uint32_t folded = 0;
+  for (const auto& b : sp.records) folded += b.folded;
+  std::printf("  %s: %zu blocks, %u folded, %u dropped, %d epoch ends, %zu formings\n", what,
+              sp.records.size(), folded, sp.dropped(), ends, sp.form_records.size());
   return errors == 0;
 }
 
-bool case_estimator_drops() {
-  Script sc;
-  sc.reject_slot = sc.first_window + 3 * 2048 + 17;
-  sc.blind_qual = (5 * 2048) / (16 * sc.num_ch) + 1;
-  sc.ineligible_window = 9;
-  sc.restart_slot = sc.first_window + 12 * sc.window_len;
-  Estimator est(sc.num_ch, sc.form_slots);
-  run_estimator(sc, 200000, est);
-  check_estimator(sc, est);
-  return errors == 0;
-}
-
-// windows of 2,048 and 4,096 slots: the completion at 4,160 falls 64 slots after a window
-// start, before the verdict, for every block or for every other block
-bool case_estimator_short_windows() {
-  const uint64_t lens[2] = {2048, 4096};
-  for (uint64_t len : lens) {
+bool case_path_plain() {
+  bool ok = true;
+  for (int m : {4, 8, 16}) {
     Script sc;
-    sc.window_len = len;
-    sc.verdict_delay = 200;
-    Estimator est(sc.num_ch, sc.form_slots);
-    run_estimator(sc, 60000, est);
-    uint32_t gap = 0;
-    for (const BlockRecord& b : est.blocks) gap += (b.drops & kDropVerdict) != 0;
-    std::printf("  windows of %lu slots: %zu blocks, %u dropped for completing between a window end and its verdict\n",
-                static_cast<unsigned long>(len), est.blocks.size(), gap);
-    const uint32_t want = len == 2048 ? est.blocks.size() : (est.blocks.size() + 1) / 2;
-    if (gap + 1 < want || gap > want) error("windows of %lu: %u gap drops, expected about %u", static_cast<unsigned long>(len), gap, want);
+    sc.num_ch = m;
+    char what[32];
+    std::snprintf(what, sizeof what, "NUM_CH %d", m);
+    ok &= path_case(sc, 400000, what);
   }
-  return errors == 0;
+  return ok;
+}
+
+bool case_path_drops() {
+  Script sc;
+  sc.reject_slot = 3 * 2048 + 512 + 17;
+  sc.bypass_slot = 24 * 2048 + 512 + 31;
+  sc.ovr_slot = 30 * 2048 + 512;
+  sc.blind_block = (5 * 2048 + 512) / qual_len(sc);
+  sc.ineligible_window = 9;
+  sc.restart_window = 17;
+  sc.cold_verdicts = 6;
+  sc.cold_log2 = 2;
+  return path_case(sc, 400000, "drops");
+}
+
+// the shortest windows at NUM_CH 4 and 8: every completion lands after the verdict
+bool case_path_short_windows() {
+  bool ok = true;
+  for (int m : {4, 8}) {
+    Script sc;
+    sc.num_ch = m;
+    sc.window_len = m == 4 ? 1024 : 2048;
+    sc.verdict_delay = m == 4 ? 91 : 163;
+    sc.est_log2 = 4;
+    char what[48];
+    std::snprintf(what, sizeof what, "windows of %llu slots", static_cast<unsigned long long>(sc.window_len));
+    ok &= path_case(sc, 300000, what);
+  }
+  return ok;
 }
 
 }  // namespace
@@ -1122,9 +1215,9 @@ int main(int argc, char** argv) {
       {"recover_ch4", case_recover_4},
       {"recover_ch8", case_recover_8},
       {"recover_ch16", case_recover_16},
-      {"estimator_plain", case_estimator_plain},
-      {"estimator_drops", case_estimator_drops},
-      {"estimator_short_windows", case_estimator_short_windows},
+      {"path_plain", case_path_plain},
+      {"path_drops", case_path_drops},
+      {"path_short_windows", case_path_short_windows},
   };
   int passed = 0;
   int failed = 0;

@@ -3,7 +3,6 @@
 #include <cstdlib>
 
 #include "tic_diff_coef.h"
-#include "tic_est_regs.h"
 #include "tic_regs.h"
 
 namespace tic {
@@ -131,7 +130,7 @@ void DpModel::reset_state() {
   since_reset_ = 0;
   ctrl_ = TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN;
   window_ = 12;
-  step_ = TIC_STEP_KO(4) | TIC_STEP_KG(4) | TIC_STEP_KS(4) | TIC_STEP_KL(0);
+  step_ = kStepReset;
   conv_off_ = conv_off_reset(data_w_);
   conv_gain_ = 32768;
   conv_skew_ = 4096;
@@ -142,8 +141,8 @@ void DpModel::reset_state() {
   rho_nyq_th_ = 55706;
   gate_max_ = 128;
   min_fill_ = 16;
-  est_cfg_ = TIC_EST_CFG_RESET;
-  est_sched_ = TIC_EST_SCHED_RESET;
+  est_cfg_ = kEstCfgReset;
+  est_sched_ = kEstSchedReset;
   irq_en_ = 0;
   fg_ = CoefSet(num_ch_);
   active_ = CoefSet(num_ch_);
@@ -261,7 +260,7 @@ uint32_t DpModel::reset_value(uint32_t addr) const {
     case TIC_REG_WINDOW:
       return 12;
     case TIC_REG_STEP:
-      return TIC_STEP_KO(4) | TIC_STEP_KG(4) | TIC_STEP_KS(4);
+      return kStepReset;
     case TIC_REG_CONV_OFF:
       return conv_off_reset(data_w_);
     case TIC_REG_CONV_GAIN:
@@ -283,9 +282,9 @@ uint32_t DpModel::reset_value(uint32_t addr) const {
     case TIC_REG_MIN_FILL:
       return 16;
     case TIC_REG_EST_CFG:
-      return TIC_EST_CFG_RESET;
+      return kEstCfgReset;
     case TIC_REG_EST_SCHED:
-      return TIC_EST_SCHED_RESET;
+      return kEstSchedReset;
     default:
       return 0;
   }
@@ -471,11 +470,11 @@ bool DpModel::write_reg(uint32_t addr, uint32_t data, uint8_t strb) {
       irq_en_ = merged & 0x7u;
       return false;
     case TIC_REG_EST_CFG:
-      est_cfg_ = merged & TIC_EST_CFG_MASK;
+      est_cfg_ = merged & kEstCfgMask;
       return false;
     case TIC_REG_EST_SCHED:
-      if (TIC_EST_SCHED_CONV_EPOCHS(merged) == 0) return true;
-      est_sched_ = merged & TIC_EST_SCHED_MASK;
+      if (conv_epochs_of(merged) == 0) return true;
+      est_sched_ = merged & kEstSchedMask;
       return false;
     default:
       break;

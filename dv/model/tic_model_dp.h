@@ -58,6 +58,21 @@ struct DpOut {
 // CONV_OFF reset value, which follows the input lsb
 uint32_t conv_off_reset(int data_w);
 
+// estimator and step registers: field masks, reset values and field readers
+constexpr uint32_t kStepReset = 0x00010104u;
+constexpr uint32_t kEstCfgMask = 0x1F1F0F0Fu;
+constexpr uint32_t kEstSchedMask = 0x0F0F0303u;
+constexpr uint32_t kEstCfgReset = 0x06100507u;
+constexpr uint32_t kEstSchedReset = 0x03040000u;
+inline unsigned est_log2_of(uint32_t cfg) { return cfg & 0xFu; }
+inline unsigned est_cold_log2_of(uint32_t cfg) { return (cfg >> 8) & 0xFu; }
+inline unsigned floor_log2_of(uint32_t cfg) { return (cfg >> 16) & 0x1Fu; }
+inline unsigned hold_log2_of(uint32_t cfg) { return (cfg >> 24) & 0x1Fu; }
+inline unsigned kg_cold_of(uint32_t sched) { return sched & 0x3u; }
+inline unsigned ks_cold_of(uint32_t sched) { return (sched >> 8) & 0x3u; }
+inline unsigned n_cold_of(uint32_t sched) { return (sched >> 16) & 0xFu; }
+inline unsigned conv_epochs_of(uint32_t sched) { return (sched >> 24) & 0xFu; }
+
 // register access classes
 enum class RegKind { kUnmapped, kRo, kRw, kW1c, kW1s };
 

@@ -443,7 +443,8 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
     }
     held_ = held;
     t.held = held;
-    t.gs_update = held != (1u << (nc / 2)) - 1;
+    // an update needs a mode that is not held and gain or skew enabled
+    t.gs_update = held != (1u << (nc / 2)) - 1 && (enables & 6u) != 0;
     if (t.gs_update) spectral::channel_estimates(t.modes, nc, ge, te);
   }
   const bool cold_phase = updates_ < cfg.n_cold;
@@ -508,13 +509,15 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   }
   if (t.gs_update) {
     if (gs_quiet) {
-      if (gs_quiet_count_ < 255) ++gs_quiet_count_;
+      if (gs_quiet_count_ < 15) ++gs_quiet_count_;
     } else {
       gs_quiet_count_ = 0;
     }
     if (updates_ < 255) ++updates_;
   }
-  converged_ = quiet && quiet_count_ >= cfg.conv_windows && gs_quiet_count_ >= cfg.conv_epochs;
+  // with gain and skew both disabled there are no updates to count
+  const bool gs_done = gs_quiet_count_ >= cfg.conv_epochs || (enables & 6u) == 0;
+  converged_ = quiet && quiet_count_ >= cfg.conv_windows && gs_done;
   r.quiet = quiet;
   r.gs_quiet = gs_quiet;
   r.converged = converged_;
@@ -525,13 +528,31 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
 
 namespace {
 
-constexpr uint64_t kCaptureSlots = 2048;
+constexpr uint64_t kSlotPeriod = 2048;
+constexpr uint64_t kCaptureSlot = 512;
 constexpr uint64_t kBlockWords = 32;
 constexpr uint64_t kPassStart = 2048;
-constexpr uint64_t kPassEnd = 4096;
 constexpr uint32_t kFirstEpochBlocks = 16;
 
-enum DropReason { kDropGated, kDropBlind, kDropWindowEnd, kDropRestart, kDropEpoch };
+void fold_sums(spectral::ModeSums& acc, const spectral::ModeSums& x, int exp, bool* sat) {
+  acc.ure = spectral::fold(acc.ure, x.ure, exp, sat);
+  acc.uim = spectral::fold(acc.uim, x.uim, exp, sat);
+  acc.vre = spectral::fold(acc.vre, x.vre, exp, sat);
+  acc.vim = spectral::fold(acc.vim, x.vim, exp, sat);
+  acc.s0 = spectral::fold(acc.s0, x.s0, exp, sat);
+  acc.s1 = spectral::fold(acc.s1, x.s1, exp, sat);
+  acc.s2 = spectral::fold(acc.s2, x.s2, exp, sat);
+}
+
+void add_sums(spectral::ModeSums& acc, const spectral::ModeSums& x, bool* sat) {
+  acc.ure = spectral::add_sat(acc.ure, x.ure, sat);
+  acc.uim = spectral::add_sat(acc.uim, x.uim, sat);
+  acc.vre = spectral::add_sat(acc.vre, x.vre, sat);
+  acc.vim = spectral::add_sat(acc.vim, x.vim, sat);
+  acc.s0 = spectral::add_sat(acc.s0, x.s0, sat);
+  acc.s1 = spectral::add_sat(acc.s1, x.s1, sat);
+  acc.s2 = spectral::add_sat(acc.s2, x.s2, sat);
+}
 
 }  // namespace
 
@@ -539,14 +560,26 @@ SpectralPath::SpectralPath(int num_ch)
     : num_ch_(num_ch),
       modes_(num_ch / 2),
       win_(num_ch / 2, spectral::ModeSums{}),
-      epoch_(num_ch / 2, spectral::ModeSums{}) {}
+      epoch_(num_ch / 2, spectral::ModeSums{}) {
+  // pass and forming lengths of the engines at NUM_CH 4, 8 and 16, from their unit benches;
+  // the first capture after an epoch end keeps at least 140 slots of margin to them
+  const int i = num_ch <= 4 ? 0 : (num_ch == 8 ? 1 : 2);
+  const uint64_t pass[3] = {1135, 1955, 1755};
+  const uint64_t form[3] = {4870, 4618, 4114};
+  pass_slots = pass[i];
+  form_slots = form[i];
+}
 
 void SpectralPath::reset() {
+  const uint64_t keep_pass = pass_slots;
   const uint64_t keep_form = form_slots;
   const uint64_t keep_completion = completion_slots;
+  const bool keep = keep_records;
   *this = SpectralPath(num_ch_);
+  pass_slots = keep_pass;
   form_slots = keep_form;
   completion_slots = keep_completion;
+  keep_records = keep;
 }
 
 void SpectralPath::clear_window() {
@@ -565,24 +598,12 @@ bool SpectralPath::blind_block(uint64_t index) const {
   return true;
 }
 
-bool SpectralPath::pass_running() const {
-  for (const Block& b : flight_)
-    if (b.pass_run && slot_ >= b.cap + kPassStart && slot_ < b.cap + kPassEnd) return true;
+bool SpectralPath::pass_running(uint64_t t) const {
+  for (const Block& b : flight_) {
+    const uint64_t start = b.rec.capture + kPassStart;
+    if (b.rec.pass_run && t >= start && t < start + pass_slots) return true;
+  }
   return false;
-}
-
-void SpectralPath::request_form() {
-  form_pending_ = true;
-  if (!pass_running()) start_form();
-}
-
-void SpectralPath::start_form() {
-  form_pending_ = false;
-  forming_ = true;
-  form_end_ = slot_ + form_slots;
-  spectral::form_weights(p_, num_ch_, static_cast<int>(floor_log2_), r_next_);
-  for (uint64_t& v : p_) v = 0;
-  p_blocks_ = 0;
 }
 
 void SpectralPath::push(const StatsEvent& e) {
@@ -592,142 +613,177 @@ void SpectralPath::push(const StatsEvent& e) {
     return;
   }
   if (e.wstart) started_ = true;
-  if (!started_) return;
-  word(e);
-  ++slot_;
+  if (started_) queue_.push_back(e);
 }
 
-void SpectralPath::word(const StatsEvent& e) {
+void SpectralPath::advance(uint64_t slot) {
+  while (slot_ < slot && !queue_.empty()) {
+    const StatsEvent& e = queue_.front();
+    if (!head_restart_done_) restart_phase(e);
+    rest_phase(e);
+    queue_.pop_front();
+    head_restart_done_ = false;
+    ++slot_;
+  }
+}
+
+EpochInput SpectralPath::verdict(uint64_t slot, bool eligible, bool cold, const EstCfg& cfg) {
+  advance(slot);
+  if (slot_ < slot || queue_.empty()) {
+    ++late_verdicts;
+  } else if (!head_restart_done_) {
+    restart_phase(queue_.front());
+    head_restart_done_ = true;
+  }
+  EpochInput out;
+  judge(eligible, cold, cfg, out);
+  return out;
+}
+
+void SpectralPath::restart_phase(const StatsEvent& e) {
+  if (!e.wstart) return;
+  if (slot_ != 0) verdict_pending_ = true;
+  if (e.restart) {
+    clear_window();
+    clear_epoch();
+    for (Block& b : flight_) b.doomed_restart = true;
+  }
+}
+
+void SpectralPath::rest_phase(const StatsEvent& e) {
   const uint64_t t = slot_;
 
-  // weights in force once forming is complete; a pass that ran at the epoch end held it off
+  // weight forming, after the pass that ran at the epoch end
   if (forming_ && t >= form_end_) {
     forming_ = false;
     for (int f = 0; f < 256; ++f) r_[f] = r_next_[f];
   }
-  if (form_pending_ && !pass_running()) start_form();
+  if (form_pending_ && t >= form_after_ && !pass_running(t)) {
+    form_pending_ = false;
+    forming_ = true;
+    form_end_ = t + form_slots;
+    spectral::form_weights(p_, num_ch_, static_cast<int>(floor_log2_), r_next_);
+    for (uint64_t& v : p_) v = 0;
+    p_blocks_ = 0;
+    FormRecord fr;
+    fr.start = t;
+    fr.end = form_end_;
+    fr.r.assign(r_next_, r_next_ + 256);
+    form_records.push_back(fr);
+    while (form_records.size() > 64) form_records.pop_front();
+  }
 
-  if (e.wstart) {
-    if (t != 0) verdict_pending_ = true;
-    if (e.restart) {
-      clear_window();
-      clear_epoch();
-      clear_epoch_next_ = false;
-      for (Block& b : flight_) b.doomed_restart = true;
-    }
+  // completion
+  while (!flight_.empty() && flight_.front().rec.capture + completion_slots <= t) {
+    complete(flight_.front());
+    flight_.pop_front();
   }
 
   // capture
-  if (t % kCaptureSlots == 0 && !forming_ && !form_pending_) {
+  if (t % kSlotPeriod == kCaptureSlot && !forming_ && !form_pending_) {
     Block b;
-    b.cap = t;
+    b.rec.capture = t;
     b.s.assign(spectral::kNb, 0);
     flight_.push_back(b);
   }
   for (Block& b : flight_) {
-    if (t < b.cap || t >= b.cap + kBlockWords) continue;
-    const uint64_t w = t - b.cap;
+    if (t < b.rec.capture || t >= b.rec.capture + kBlockWords) continue;
+    const uint64_t w = t - b.rec.capture;
     for (int l = 0; l < est::kLanes; ++l) b.s[16 * w + l] = e.s[l];
-    if (!e.accepted || e.bypass) b.gated = true;
+    if (!e.accepted || e.bypass || e.ovr != 0) b.gated = true;
     if (w == 0) b.qblock = e.block;
-    if (w == kBlockWords - 1) b.y = spectral::transform(b.s.data());
   }
 
-  // cross-spectral pass, P at its end
+  // cross-spectral pass and P; no pass starts from an epoch end until the weights are formed
   for (Block& b : flight_) {
-    if (t == b.cap + kPassStart) {
-      b.pass_run = !forming_ && !form_pending_;
-      b.blind = blind_block(b.qblock);
-      b.p_add = b.pass_run && !b.gated && !b.blind;
-      if (b.pass_run) b.sums = spectral::block_sums(b.y, r_, num_ch_);
-    }
-    if (b.pass_run && t + 1 == b.cap + kPassEnd && b.p_add) {
+    if (t != b.rec.capture + kPassStart) continue;
+    b.rec.pass_run = !forming_ && !form_pending_;
+    if (!b.rec.pass_run) continue;
+    b.y = spectral::transform(b.s.data());
+    b.rec.exp = b.y.exp;
+    b.blind = blind_block(b.qblock);
+    b.sums = spectral::block_sums(b.y, r_, num_ch_);
+    if (!b.gated && !b.blind) {
       spectral::power_add(p_, b.y);
+      b.rec.p_added = true;
       ++p_blocks_;
       ++p_blocks_total;
     }
   }
+}
 
-  // completion
-  while (!flight_.empty() && flight_.front().cap + completion_slots <= t) {
-    const Block b = flight_.front();
-    flight_.pop_front();
-    ++completions;
-    int reason = -1;
-    if (b.gated)
-      reason = kDropGated;
-    else if (b.blind)
-      reason = kDropBlind;
-    else if (b.doomed_restart)
-      reason = kDropRestart;
-    else if (b.doomed_epoch || !b.pass_run)
-      reason = kDropEpoch;
-    else if (verdict_pending_)
-      reason = kDropWindowEnd;
-    if (reason >= 0) {
-      ++drop_reason[reason];
-      if (dropped_ != 0xFFFFFFFFu) ++dropped_;
-      continue;
-    }
-    if (first_epoch_) continue;
-    for (int k = 0; k < modes_; ++k) {
-      const spectral::ModeSums& x = b.sums[k];
-      spectral::ModeSums& acc = win_[k];
-      acc.ure = spectral::fold(acc.ure, x.ure, b.y.exp, &sat_seen_);
-      acc.uim = spectral::fold(acc.uim, x.uim, b.y.exp, &sat_seen_);
-      acc.vre = spectral::fold(acc.vre, x.vre, b.y.exp, &sat_seen_);
-      acc.vim = spectral::fold(acc.vim, x.vim, b.y.exp, &sat_seen_);
-      acc.s0 = spectral::fold(acc.s0, x.s0, b.y.exp, &sat_seen_);
-      acc.s1 = spectral::fold(acc.s1, x.s1, b.y.exp, &sat_seen_);
-      acc.s2 = spectral::fold(acc.s2, x.s2, b.y.exp, &sat_seen_);
-    }
+void SpectralPath::complete(Block& b) {
+  b.rec.completion = slot_;
+  ++completions;
+  if (!b.rec.pass_run) b.blind = blind_block(b.qblock);
+  const bool reason[5] = {b.gated, b.blind, verdict_pending_, b.doomed_restart, b.doomed_epoch};
+  int first = -1;
+  for (int i = 4; i >= 0; --i) {
+    if (!reason[i]) continue;
+    b.rec.drops |= 1u << i;
+    first = i;
+  }
+  if (first >= 0) {
+    ++drop_reason[first];
+    if (dropped_ != 0xFFFFFFFFu) ++dropped_;
+  } else if (!first_epoch_ && b.rec.pass_run) {
+    for (int k = 0; k < modes_; ++k) fold_sums(win_[k], b.sums[k], b.y.exp, &sat_seen_);
     ++win_blocks_;
+    b.rec.folded = true;
+  }
+  if (keep_records) {
+    records.push_back(b.rec);
+    while (records.size() > 65536) records.pop_front();
   }
 }
 
-EpochInput SpectralPath::verdict(bool eligible, bool cold, const EstCfg& cfg) {
-  EpochInput out;
+void SpectralPath::judge(bool eligible, bool cold, const EstCfg& cfg, EpochInput& out) {
   verdict_pending_ = false;
   if (clear_epoch_next_) {
     clear_epoch();
     clear_epoch_next_ = false;
   }
 
-  if (first_epoch_) {
-    clear_window();
-    if (p_blocks_ < kFirstEpochBlocks) return out;
-    first_epoch_ = false;
-    out.ends = true;
-    out.first = true;
-  } else {
-    if (eligible) {
-      for (int k = 0; k < modes_; ++k) {
-        spectral::ModeSums& acc = epoch_[k];
-        const spectral::ModeSums& x = win_[k];
-        acc.ure = spectral::add_sat(acc.ure, x.ure, &sat_seen_);
-        acc.uim = spectral::add_sat(acc.uim, x.uim, &sat_seen_);
-        acc.vre = spectral::add_sat(acc.vre, x.vre, &sat_seen_);
-        acc.vim = spectral::add_sat(acc.vim, x.vim, &sat_seen_);
-        acc.s0 = spectral::add_sat(acc.s0, x.s0, &sat_seen_);
-        acc.s1 = spectral::add_sat(acc.s1, x.s1, &sat_seen_);
-        acc.s2 = spectral::add_sat(acc.s2, x.s2, &sat_seen_);
-      }
-      epoch_blocks_ += win_blocks_;
-    }
-    clear_window();
+  bool end = false;
+  const bool first = first_epoch_;
+  if (first) {
+    end = p_blocks_ >= kFirstEpochBlocks;
+  } else if (eligible) {
+    for (int k = 0; k < modes_; ++k) add_sums(epoch_[k], win_[k], &sat_seen_);
+    epoch_blocks_ += win_blocks_;
     const unsigned lg = cold ? cfg.est_cold_log2 : cfg.est_log2;
-    if (!eligible || epoch_blocks_ < (uint64_t{1} << lg)) return out;
-    out.ends = true;
+    end = epoch_blocks_ >= (uint64_t{1} << lg);
+  }
+  clear_window();
+
+  if (keep_records) {
+    VerdictRecord v;
+    v.slot = slot_;
+    v.eligible = eligible;
+    v.epoch_end = end;
+    v.first = first;
+    v.folded = static_cast<uint32_t>(epoch_blocks_);
+    v.p_blocks = p_blocks_;
+    v.sums = epoch_;
+    verdict_records.push_back(v);
+    while (verdict_records.size() > 4096) verdict_records.pop_front();
+  }
+  if (!end) return;
+
+  // epoch end: blocks in flight dropped, weights formed once no pass runs
+  for (Block& b : flight_) b.doomed_epoch = true;
+  form_pending_ = true;
+  form_after_ = slot_ + 1;
+  floor_log2_ = cfg.floor_log2;
+  ++epochs_;
+  out.ends = true;
+  out.first = first;
+  if (first) {
+    first_epoch_ = false;
+  } else {
     out.sums = epoch_;
     clear_epoch_next_ = true;
   }
-
-  // epoch end: blocks in flight dropped, weights formed, P cleared
-  for (Block& b : flight_) b.doomed_epoch = true;
-  floor_log2_ = cfg.floor_log2;
-  request_form();
-  ++epochs_;
-  return out;
 }
 
 // coefficient banks

@@ -332,6 +332,11 @@ class LoopModel {
   unsigned updates() const { return updates_; }
   // an override or the mode away from tracking: the cold phase starts again
   void restart_schedule() { updates_ = 0; }
+  // an override also clears the count of quiet gain and skew updates
+  void override_applied() {
+    updates_ = 0;
+    gs_quiet_count_ = 0;
+  }
   unsigned held() const { return held_; }
 
   static int64_t rec(int64_t n);
@@ -347,15 +352,19 @@ class LoopModel {
   bool converged_ = false;
 };
 
-// the spectral path of the statistics in word slots of the statistics stream: captures,
-// transforms, drop rules, P and the weights, window and epoch sums
+// the spectral path in word slots of tic_stats, counted from the first window start after
+// reset; words arrive through push() and are worked off in slot order when a verdict or
+// advance() asks for them
 class SpectralPath {
  public:
   explicit SpectralPath(int num_ch);
   void reset();
   void push(const StatsEvent& e);
-  // the verdict on the window that ended last, in its own cycle
-  EpochInput verdict(bool eligible, bool cold, const EstCfg& cfg);
+  // every word slot before this one
+  void advance(uint64_t slot);
+  // the verdict on the window that ended last, taking effect in the given slot after its
+  // restart and before its completion and capture
+  EpochInput verdict(uint64_t slot, bool eligible, bool cold, const EstCfg& cfg);
 
   uint32_t epochs() const { return epochs_; }
   // blocks folded into the epoch, or added to P in the first epoch
@@ -365,46 +374,88 @@ class SpectralPath {
   bool first_epoch() const { return first_epoch_; }
   uint32_t dropped() const { return dropped_; }
   bool sat_seen() const { return sat_seen_; }
+  bool started() const { return started_; }
+  // next slot to be worked off
   uint64_t slot() const { return slot_; }
   bool forming() const { return forming_ || form_pending_; }
+  const uint16_t* weights() const { return r_; }
+  const uint64_t* power() const { return p_; }
+  const std::vector<spectral::ModeSums>& window_sums() const { return win_; }
+  const std::vector<spectral::ModeSums>& epoch_sums() const { return epoch_; }
+  // words of a verdict's slot or earlier that had not arrived when it was given
+  uint64_t late_verdicts = 0;
 
-  // slots from a weight forming start to the new weights in force
-  uint64_t form_slots = 5000;
+  // latencies of the engines, which decide the first capture after an epoch end: slots from a
+  // pass start to the first slot without the pass, and from a forming start to the first slot
+  // with the new weights in force
+  uint64_t pass_slots = 0;
+  uint64_t form_slots = 0;
   // slots from a capture start to its completion
   uint64_t completion_slots = 4160;
 
-  // drops by reason, for the tests: gated, blind, window end, restart, epoch end
+  // per block, for the tests
+  struct Record {
+    uint64_t capture = 0;
+    uint64_t completion = 0;
+    unsigned drops = 0;  // bit per reason below
+    bool pass_run = false;
+    bool p_added = false;
+    bool folded = false;
+    int exp = 0;
+  };
+  enum DropReason { kDropGated, kDropBlind, kDropWindowEnd, kDropRestart, kDropEpoch };
+  bool keep_records = false;
+  std::deque<Record> records;
+  struct VerdictRecord {
+    uint64_t slot = 0;
+    bool eligible = false;
+    bool epoch_end = false;
+    bool first = false;
+    uint32_t folded = 0;  // blocks in the epoch sums after the fold
+    uint32_t p_blocks = 0;
+    std::vector<spectral::ModeSums> sums;  // epoch sums after the fold
+  };
+  std::deque<VerdictRecord> verdict_records;
+  struct FormRecord {
+    uint64_t start = 0;
+    uint64_t end = 0;  // first slot with the new weights
+    std::vector<uint16_t> r;
+  };
+  std::deque<FormRecord> form_records;
+
+  // drops by reason, first reason that holds in the order above
   uint64_t drop_reason[5] = {};
   uint64_t completions = 0;
   uint64_t p_blocks_total = 0;
 
  private:
   struct Block {
-    uint64_t cap = 0;
+    Record rec;
     uint64_t qblock = 0;
     bool gated = false;
     bool blind = false;
     bool doomed_restart = false;
     bool doomed_epoch = false;
-    bool pass_run = false;
-    bool p_add = false;
     std::vector<int32_t> s;
     spectral::Spectrum y{};
     std::vector<spectral::ModeSums> sums;
   };
 
-  void word(const StatsEvent& e);
+  void restart_phase(const StatsEvent& e);
+  void rest_phase(const StatsEvent& e);
+  void judge(bool eligible, bool cold, const EstCfg& cfg, EpochInput& out);
+  void complete(Block& b);
   void clear_window();
   void clear_epoch();
-  void request_form();
-  void start_form();
-  bool pass_running() const;
+  bool pass_running(uint64_t t) const;
   bool blind_block(uint64_t index) const;
 
   int num_ch_;
   int modes_;
   bool started_ = false;
   uint64_t slot_ = 0;
+  std::deque<StatsEvent> queue_;
+  bool head_restart_done_ = false;  // restart phase of the word at slot_ already worked off
   std::deque<Block> flight_;
   std::deque<std::pair<uint64_t, bool>> qual_;  // recent block verdicts
 
@@ -415,8 +466,9 @@ class SpectralPath {
   bool first_epoch_ = true;
   bool forming_ = false;
   bool form_pending_ = false;
+  uint64_t form_after_ = 0;  // forming starts no earlier than this slot
   uint64_t form_end_ = 0;
-  unsigned floor_log2_ = 10;
+  unsigned floor_log2_ = 16;
 
   bool verdict_pending_ = false;
   bool clear_epoch_next_ = false;

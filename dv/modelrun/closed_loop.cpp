@@ -8,7 +8,6 @@
 #include <vector>
 
 #include "adc_model.h"
-#include "tic_est_regs.h"
 #include "tic_model_dp.h"
 #include "tic_model_est.h"
 #include "tic_regs.h"
@@ -30,9 +29,9 @@ struct Options {
   double tone = 0.0;
   double tone2 = 0.0;
   uint64_t samples = uint64_t{1} << 24;
-  uint64_t completion = 4160;
+  uint64_t completion = 0;  // 0 keeps the model's 4,160
   int kg_cold = -1, ks_cold = -1, n_cold = -1, kg = -1, ks = -1;
-  int est_log2 = -1, est_cold_log2 = -1;
+  int est_log2 = -1, est_cold_log2 = -1, floor_log2 = -1, hold_log2 = -1;
   bool trace = false;
   std::string name = "case";
   std::string out_dir = ".";
@@ -68,9 +67,9 @@ class Loop {
         loop_(o.num_ch, o.data_w),
         coef_(o.num_ch) {
     stats_.keep_events = true;
-    spectral_.completion_slots = o.completion;
-    est_cfg_ = TIC_EST_CFG_RESET;
-    est_sched_ = TIC_EST_SCHED_RESET;
+    if (o.completion != 0) spectral_.completion_slots = o.completion;
+    est_cfg_ = tic::kEstCfgReset;
+    est_sched_ = tic::kEstSchedReset;
   }
 
   tic::AdcModel& adc() { return adc_; }
@@ -96,7 +95,7 @@ class Loop {
     if (in.rst_n && position == 0) {
       const tic::CoefModel::SwapKind kind =
           coef_.window_start(head_.apply_pending(), mode() == TIC_MODE_TRACKING, fg_);
-      if (kind == tic::CoefModel::kApply) loop_.restart_schedule();
+      if (kind == tic::CoefModel::kApply) loop_.override_applied();
       if (kind == tic::CoefModel::kResult) ++results;
       resync = mode() == TIC_MODE_TRACKING && kind != tic::CoefModel::kApply;
       if (resync) dp_.set_active(coef_set(coef_.active, o_.num_ch), coef_.epoch);
@@ -146,19 +145,19 @@ class Loop {
     c.conv_gain = 32768;
     c.conv_skew = 4096;
     c.conv_windows = 48;
-    c.kg_cold = TIC_EST_SCHED_KG_COLD(est_sched_);
-    c.ks_cold = TIC_EST_SCHED_KS_COLD(est_sched_);
-    c.n_cold = TIC_EST_SCHED_N_COLD(est_sched_);
-    c.conv_epochs = TIC_EST_SCHED_CONV_EPOCHS(est_sched_);
-    c.hold_log2 = TIC_EST_CFG_HOLD_LOG2(est_cfg_);
+    c.kg_cold = tic::kg_cold_of(est_sched_);
+    c.ks_cold = tic::ks_cold_of(est_sched_);
+    c.n_cold = tic::n_cold_of(est_sched_);
+    c.conv_epochs = tic::conv_epochs_of(est_sched_);
+    c.hold_log2 = tic::hold_log2_of(est_cfg_);
     return c;
   }
 
   tic::EstCfg est_cfg() const {
     tic::EstCfg c;
-    c.est_log2 = TIC_EST_CFG_EST_LOG2(est_cfg_);
-    c.est_cold_log2 = TIC_EST_CFG_COLD_LOG2(est_cfg_);
-    c.floor_log2 = TIC_EST_CFG_FLOOR_LOG2(est_cfg_);
+    c.est_log2 = tic::est_log2_of(est_cfg_);
+    c.est_cold_log2 = tic::est_cold_log2_of(est_cfg_);
+    c.floor_log2 = tic::floor_log2_of(est_cfg_);
     return c;
   }
 
@@ -171,14 +170,21 @@ class Loop {
     pipe_.assign(kLatency, tic::HeadTag());
     judged_.clear();
     ctrl_ = 0x70;
-    step_ = 0x00040404;
+    step_ = tic::kStepReset;
     fg_ = tic::CoefBank();
-    est_cfg_ = TIC_EST_CFG_RESET;
-    est_sched_ = TIC_EST_SCHED_RESET;
+    est_cfg_ = tic::kEstCfgReset;
+    est_sched_ = tic::kEstSchedReset;
     win_log2_ = 12;
+    started_ = false;
   }
 
   void estimate(const tic::DpIn& in, const tic::DpOut& o, uint64_t position) {
+    if (position == 0 && !started_) {
+      started_ = true;
+      first_start_ = cycle_;
+    }
+    const uint64_t lag = kLatency + 21;
+    const uint64_t slot = started_ && cycle_ >= first_start_ + lag ? cycle_ - first_start_ - lag : 0;
     if (mode() != TIC_MODE_TRACKING) loop_.restart_schedule();
     tic::HeadTag tag = head_.step(in.valid, mode(), win_log2_);
     if (position == 0) tag.restart = coef_.last_restart();
@@ -198,6 +204,7 @@ class Loop {
     stats_.push(w, w_tag.win_log2);
     for (const tic::StatsEvent& e : stats_.events) spectral_.push(e);
     stats_.events.clear();
+    spectral_.advance(slot);
     for (const tic::WindowVerdict& v : stats_.windows) judged_.push_back(v);
     stats_.windows.clear();
     while (stats_.blocks.size() > 64) stats_.blocks.pop_front();
@@ -210,7 +217,7 @@ class Loop {
       if (!judged_.empty() && judged_.front().window + 1 == tag.window) {
         const tic::WindowVerdict& v = judged_.front();
         const bool cold = loop_.cold(loop_cfg());
-        epoch_ = spectral_.verdict(v.eligible, cold, est_cfg());
+        epoch_ = spectral_.verdict(slot, v.eligible, cold, est_cfg());
         if (o_.trace && epoch_.ends)
           std::printf("TRACE cycle=%" PRIu64 " epoch_end=%u first=%d cold=%d eligible=%d drops=%u\n",
                       cycle_, spectral_.epochs(), epoch_.first, cold, v.eligible,
@@ -257,9 +264,9 @@ class Loop {
     } else if (addr == TIC_REG_STEP) {
       step_ = data & 0x1F0F0F0Fu;
     } else if (addr == TIC_REG_EST_CFG) {
-      est_cfg_ = data & TIC_EST_CFG_MASK;
+      est_cfg_ = data & tic::kEstCfgMask;
     } else if (addr == TIC_REG_EST_SCHED) {
-      est_sched_ = data & TIC_EST_SCHED_MASK;
+      est_sched_ = data & tic::kEstSchedMask;
     } else if ((addr & ~0x3Fu) == TIC_REG_FG_OFF(0)) {
       fg_.off[(addr & 0x3Fu) / 4] = sx(data, 14);
     } else if ((addr & ~0x3Fu) == TIC_REG_FG_GAIN(0)) {
@@ -281,7 +288,9 @@ class Loop {
   std::deque<tic::WindowVerdict> judged_;
   tic::EpochInput epoch_;
   uint32_t ctrl_ = 0x70;
-  uint32_t step_ = 0x00040404;
+  uint32_t step_ = tic::kStepReset;
+  bool started_ = false;
+  uint64_t first_start_ = 0;
   uint32_t est_cfg_ = 0;
   uint32_t est_sched_ = 0;
   unsigned win_log2_ = 12;
@@ -346,6 +355,8 @@ int main(int argc, char** argv) {
     else if (a == "--ks") o.ks = std::stoi(next());
     else if (a == "--est-log2") o.est_log2 = std::stoi(next());
     else if (a == "--est-cold-log2") o.est_cold_log2 = std::stoi(next());
+    else if (a == "--floor-log2") o.floor_log2 = std::stoi(next());
+    else if (a == "--hold-log2") o.hold_log2 = std::stoi(next());
     else if (a == "--name") o.name = next();
     else if (a == "--out") o.out_dir = next();
     else if (a == "--spur") o.spur = next();
@@ -367,17 +378,24 @@ int main(int argc, char** argv) {
   adc.commit();
 
   lp.idle(4, false);
-  uint32_t cfg = TIC_EST_CFG_RESET;
-  uint32_t sched = TIC_EST_SCHED_RESET;
-  if (o.est_log2 >= 0) cfg = (cfg & ~TIC_EST_LOG2(0xF)) | TIC_EST_LOG2(o.est_log2);
-  if (o.est_cold_log2 >= 0) cfg = (cfg & ~TIC_EST_COLD_LOG2(0xF)) | TIC_EST_COLD_LOG2(o.est_cold_log2);
-  if (o.kg_cold >= 0) sched = (sched & ~TIC_EST_KG_COLD(3)) | TIC_EST_KG_COLD(o.kg_cold);
-  if (o.ks_cold >= 0) sched = (sched & ~TIC_EST_KS_COLD(3)) | TIC_EST_KS_COLD(o.ks_cold);
-  if (o.n_cold >= 0) sched = (sched & ~TIC_EST_N_COLD(0xF)) | TIC_EST_N_COLD(o.n_cold);
+  uint32_t cfg = tic::kEstCfgReset;
+  uint32_t sched = tic::kEstSchedReset;
+  auto field = [](uint32_t reg, uint32_t mask, int value) {
+    return value < 0 ? reg : (reg & ~mask) | ((static_cast<uint32_t>(value) * (mask & -mask)) & mask);
+  };
+  cfg = field(cfg, 0xFu, o.est_log2);
+  cfg = field(cfg, 0xF00u, o.est_cold_log2);
+  cfg = field(cfg, 0x1F0000u, o.floor_log2);
+  cfg = field(cfg, 0x1F000000u, o.hold_log2);
+  sched = field(sched, 0x3u, o.kg_cold);
+  sched = field(sched, 0x300u, o.ks_cold);
+  sched = field(sched, 0xF0000u, o.n_cold);
+  uint32_t step = tic::kStepReset;
+  step = field(step, 0xF00u, o.kg);
+  step = field(step, 0xF0000u, o.ks);
   lp.write(TIC_REG_EST_CFG, cfg);
   lp.write(TIC_REG_EST_SCHED, sched);
-  lp.write(TIC_REG_STEP, TIC_STEP_KO(4) | TIC_STEP_KG(o.kg >= 0 ? o.kg : 4) |
-                             TIC_STEP_KS(o.ks >= 0 ? o.ks : 4));
+  lp.write(TIC_REG_STEP, step);
   lp.write(TIC_REG_WINDOW, o.win_log2);
   lp.write(TIC_REG_CTRL, TIC_MODE_TRACKING | TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN);
   const uint64_t start = lp.cycle();

@@ -9,7 +9,6 @@
 #include <cstring>
 #include <string>
 
-#include "tic_est_regs.h"
 #include "tic_model_dp.h"
 #include "tic_regs.h"
 
@@ -19,7 +18,6 @@ namespace {
 
 // reset values of the registers the models follow
 constexpr uint32_t kCtrlReset = 0x70;
-constexpr uint32_t kStepReset = 0x00040404;
 constexpr uint32_t kConvRest[3] = {32768, 4096, 48};  // CONV_GAIN, CONV_SKEW, CONV_WIN
 constexpr uint32_t kQualReset[6] = {64, 19661, 65208, 55706, 128, 16};
 constexpr uint32_t kQualAddr[6] = {TIC_REG_POW_MIN,    TIC_REG_TONE_TH,  TIC_REG_RHO_DC_TH,
@@ -74,12 +72,18 @@ void EstEnv::reset_shadow() {
   conv_[0] = conv_off_reset(tb_.data_w());
   for (int i = 1; i < 4; ++i) conv_[i] = kConvRest[i - 1];
   for (int i = 0; i < 6; ++i) qual_[i] = kQualReset[i];
-  est_cfg_ = TIC_EST_CFG_RESET;
-  est_sched_ = TIC_EST_SCHED_RESET;
+  est_cfg_ = kEstCfgReset;
+  est_sched_ = kEstSchedReset;
   pending_epoch_ = EpochInput();
   for (auto& f : fg_) f.assign(tb_.num_ch(), 0);
   stats.qual = QualCfg();
   engine_watch_ = false;
+}
+
+uint64_t EstEnv::spectral_slot(uint64_t cycle) const {
+  const uint64_t lag = kLatency + kQualDelay;
+  if (!started_ || cycle < first_start_ + lag) return 0;
+  return cycle - first_start_ - lag;
 }
 
 uint64_t EstEnv::verdict_offset() const {
@@ -97,19 +101,19 @@ LoopCfg EstEnv::loop_cfg() const {
   c.conv_gain = conv_[1];
   c.conv_skew = conv_[2];
   c.conv_windows = conv_[3];
-  c.kg_cold = TIC_EST_SCHED_KG_COLD(est_sched_);
-  c.ks_cold = TIC_EST_SCHED_KS_COLD(est_sched_);
-  c.n_cold = TIC_EST_SCHED_N_COLD(est_sched_);
-  c.conv_epochs = TIC_EST_SCHED_CONV_EPOCHS(est_sched_);
-  c.hold_log2 = TIC_EST_CFG_HOLD_LOG2(est_cfg_);
+  c.kg_cold = kg_cold_of(est_sched_);
+  c.ks_cold = ks_cold_of(est_sched_);
+  c.n_cold = n_cold_of(est_sched_);
+  c.conv_epochs = conv_epochs_of(est_sched_);
+  c.hold_log2 = hold_log2_of(est_cfg_);
   return c;
 }
 
 EstCfg EstEnv::est_cfg() const {
   EstCfg c;
-  c.est_log2 = TIC_EST_CFG_EST_LOG2(est_cfg_);
-  c.est_cold_log2 = TIC_EST_CFG_COLD_LOG2(est_cfg_);
-  c.floor_log2 = TIC_EST_CFG_FLOOR_LOG2(est_cfg_);
+  c.est_log2 = est_log2_of(est_cfg_);
+  c.est_cold_log2 = est_cold_log2_of(est_cfg_);
+  c.floor_log2 = floor_log2_of(est_cfg_);
   return c;
 }
 
@@ -137,6 +141,8 @@ void EstEnv::observe(const CycleIo& io) {
     verdicts.clear();
     judged_.clear();
     pipe_.assign(kLatency, HeadTag());
+    first_start_ = 0;
+    started_ = false;
     synced_ = true;
     return;
   }
@@ -148,6 +154,10 @@ void EstEnv::observe(const CycleIo& io) {
 
   // swap decision and tag at the head, with the registers from before this cycle's write
   const uint64_t position = head.count();
+  if (position == 0 && !started_) {
+    started_ = true;
+    first_start_ = io.cycle;
+  }
   if (position == 0) {
     const CoefModel::SwapKind kind =
         coef.window_start(head.apply_pending(), mode() == TIC_MODE_TRACKING, fg_bank());
@@ -159,7 +169,7 @@ void EstEnv::observe(const CycleIo& io) {
       s.state = coef.state;
       s.epoch = coef.epoch;
       swaps.push_back(s);
-      if (kind == CoefModel::kApply) loop.restart_schedule();
+      if (kind == CoefModel::kApply) loop.override_applied();
     }
   }
   // the cold phase starts again once the mode returns to tracking
@@ -189,6 +199,8 @@ void EstEnv::observe(const CycleIo& io) {
   stats.push(w, out.win_log2);
   for (const StatsEvent& e : stats.events) spectral.push(e);
   stats.events.clear();
+  const uint64_t slot = spectral_slot(io.cycle);
+  spectral.advance(slot);
   for (const WindowVerdict& v : stats.windows) judged_.push_back(v);
   stats.windows.clear();
   while (stats.blocks.size() > 4096) stats.blocks.pop_front();
@@ -202,7 +214,7 @@ void EstEnv::observe(const CycleIo& io) {
       verdicts.push_back(v);
       const LoopCfg cfg = loop_cfg();
       const bool cold = loop.cold(cfg);
-      pending_epoch_ = spectral.verdict(v.eligible, cold, est_cfg());
+      pending_epoch_ = spectral.verdict(slot, v.eligible, cold, est_cfg());
       if (pending_epoch_.ends) {
         EpochEnd e;
         e.window = v.window;
@@ -264,10 +276,10 @@ void EstEnv::write_done(const ApbPins& pins, bool slverr, uint64_t cycle) {
   } else if (addr == TIC_REG_STEP) {
     step_ = merge(step_, data, strb) & 0x1F0F0F0Fu;
   } else if (addr == TIC_REG_EST_CFG) {
-    est_cfg_ = merge(est_cfg_, data, strb) & TIC_EST_CFG_MASK;
+    est_cfg_ = merge(est_cfg_, data, strb) & kEstCfgMask;
   } else if (addr == TIC_REG_EST_SCHED) {
-    const uint32_t v = merge(est_sched_, data, strb) & TIC_EST_SCHED_MASK;
-    illegal = TIC_EST_SCHED_CONV_EPOCHS(v) == 0;
+    const uint32_t v = merge(est_sched_, data, strb) & kEstSchedMask;
+    illegal = conv_epochs_of(v) == 0;
     if (!illegal) est_sched_ = v;
   } else {
     known = false;

@@ -73,6 +73,10 @@ class EstEnv {
   // start on an eligible one
   uint64_t verdict_offset() const;
   uint64_t start_offset() const { return verdict_offset() + 1; }
+  // word slot of the spectral path in a cycle: slots count from the first window start after
+  // reset as its word reaches tic_stats, 12 cycles to the output and QUAL_DELAY after that
+  static constexpr uint64_t kQualDelay = 21;
+  uint64_t spectral_slot(uint64_t cycle) const;
 
  private:
   void observe(const CycleIo& io);
@@ -83,6 +87,8 @@ class EstEnv {
   Tb& tb_;
   int observer_;
   bool synced_ = false;
+  bool started_ = false;
+  uint64_t first_start_ = 0;
   std::deque<HeadTag> pipe_;
 
   uint32_t ctrl_ = 0;

@@ -6,7 +6,7 @@
 
 #include "est_env.h"
 #include "est_usecase.h"
-#include "tic_est_regs.h"
+#include "tic_model_dp.h"
 #include "tic_regs.h"
 
 // Tests of the spectral gain and skew estimator. They need the spectral path wired into
@@ -16,24 +16,25 @@ namespace tic {
 
 namespace {
 
+// register reset values
 struct EstSettings {
-  unsigned est_log2 = 6;
-  unsigned est_cold_log2 = 4;
-  unsigned floor_log2 = 10;
-  unsigned hold_log2 = 8;
-  unsigned kg_cold = 1;
-  unsigned ks_cold = 1;
-  unsigned n_cold = 4;
-  unsigned conv_epochs = 3;
+  unsigned est_log2 = est_log2_of(kEstCfgReset);
+  unsigned est_cold_log2 = est_cold_log2_of(kEstCfgReset);
+  unsigned floor_log2 = floor_log2_of(kEstCfgReset);
+  unsigned hold_log2 = hold_log2_of(kEstCfgReset);
+  unsigned kg_cold = kg_cold_of(kEstSchedReset);
+  unsigned ks_cold = ks_cold_of(kEstSchedReset);
+  unsigned n_cold = n_cold_of(kEstSchedReset);
+  unsigned conv_epochs = conv_epochs_of(kEstSchedReset);
 };
 
 void write_est(Tb& tb, const EstSettings& s) {
   est_write(tb, TIC_REG_EST_CFG,
-            TIC_EST_LOG2(s.est_log2) | TIC_EST_COLD_LOG2(s.est_cold_log2) |
-                TIC_EST_FLOOR_LOG2(s.floor_log2) | TIC_EST_HOLD_LOG2(s.hold_log2));
+            TIC_EST_CFG_EST_LOG2(s.est_log2) | TIC_EST_CFG_EST_COLD_LOG2(s.est_cold_log2) |
+                TIC_EST_CFG_FLOOR_LOG2(s.floor_log2) | TIC_EST_CFG_HOLD_LOG2(s.hold_log2));
   est_write(tb, TIC_REG_EST_SCHED,
-            TIC_EST_KG_COLD(s.kg_cold) | TIC_EST_KS_COLD(s.ks_cold) | TIC_EST_N_COLD(s.n_cold) |
-                TIC_EST_CONV_EPOCHS(s.conv_epochs));
+            TIC_EST_SCHED_KG_COLD(s.kg_cold) | TIC_EST_SCHED_KS_COLD(s.ks_cold) |
+                TIC_EST_SCHED_N_COLD(s.n_cold) | TIC_EST_SCHED_CONV_EPOCHS(s.conv_epochs));
 }
 
 // reset, window length, estimator settings and tracking with every loop enabled
@@ -272,7 +273,7 @@ void converged_after_target(Tb& tb, unsigned win_log2, const char* name) {
          static_cast<unsigned long long>(tb.cycle() - start));
   TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "%s: spur %.2f dBFS when CONVERGED rose", name,
             s.worst_dbfs);
-  TIC_CHECK(updates(env) >= static_cast<int>(TIC_EST_SCHED_CONV_EPOCHS(TIC_EST_SCHED_RESET)),
+  TIC_CHECK(updates(env) >= static_cast<int>(conv_epochs_of(kEstSchedReset)),
             "%s: CONVERGED after %d gain and skew updates", name, updates(env));
 }
 
@@ -321,8 +322,8 @@ TIC_TEST(est_regs, TIC_ALL) {
   struct {
     uint32_t addr;
     uint32_t value;
-  } const resets[] = {{TIC_REG_EST_CFG, TIC_EST_CFG_RESET},
-                      {TIC_REG_EST_SCHED, TIC_EST_SCHED_RESET},
+  } const resets[] = {{TIC_REG_EST_CFG, kEstCfgReset},
+                      {TIC_REG_EST_SCHED, kEstSchedReset},
                       {TIC_REG_EST_EPOCH, 0},
                       {TIC_REG_EST_USED, 0},
                       {TIC_REG_EST_DROP, 0},
@@ -338,17 +339,17 @@ TIC_TEST(est_regs, TIC_ALL) {
   for (int i = 0; i < 8; ++i) {
     const uint32_t v = static_cast<uint32_t>(tb.rand_bits(32));
     est_write(tb, TIC_REG_EST_CFG, v);
-    TIC_CHECK(est_read(tb, TIC_REG_EST_CFG) == (v & TIC_EST_CFG_MASK), "EST_CFG 0x%08x reads 0x%08x",
+    TIC_CHECK(est_read(tb, TIC_REG_EST_CFG) == (v & kEstCfgMask), "EST_CFG 0x%08x reads 0x%08x",
               v, est_read(tb, TIC_REG_EST_CFG));
-    const uint32_t s = static_cast<uint32_t>(tb.rand_bits(32)) | TIC_EST_CONV_EPOCHS(1);
+    const uint32_t s = static_cast<uint32_t>(tb.rand_bits(32)) | TIC_EST_SCHED_CONV_EPOCHS(1);
     est_write(tb, TIC_REG_EST_SCHED, s);
-    TIC_CHECK(est_read(tb, TIC_REG_EST_SCHED) == (s & TIC_EST_SCHED_MASK),
+    TIC_CHECK(est_read(tb, TIC_REG_EST_SCHED) == (s & kEstSchedMask),
               "EST_SCHED 0x%08x reads 0x%08x", s, est_read(tb, TIC_REG_EST_SCHED));
   }
 
   // CONV_EPOCHS 0 is refused and changes nothing
   const uint32_t before = est_read(tb, TIC_REG_EST_SCHED);
-  const ApbResult r = tb.apb_write(TIC_REG_EST_SCHED, before & ~TIC_EST_CONV_EPOCHS(0xF));
+  const ApbResult r = tb.apb_write(TIC_REG_EST_SCHED, before & ~TIC_EST_SCHED_CONV_EPOCHS(0xF));
   TIC_CHECK(r.slverr, "CONV_EPOCHS 0 was accepted");
   TIC_CHECK(est_read(tb, TIC_REG_EST_SCHED) == before, "a refused EST_SCHED write changed it");
   // the same through a byte strobe
