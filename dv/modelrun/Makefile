@@ -16,3 +16,19 @@ $(BUILD_DIR)/closed_loop: $(SRCS) $(HDRS)
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# use case 2 at NUM_CH 8 with the register reset values, two runs at a time
+GRID_CASES := \
+  "wide_02_40 --noise 0.02,0.40" "wide_02_20 --noise 0.02,0.20" \
+  "wide_20_40 --noise 0.20,0.40" "wide_10_30 --noise 0.10,0.30" \
+  "fs16_05 --noise 0.01875,0.08125" "fs16_10 --noise 0.06875,0.13125" \
+  "fs16_20 --noise 0.16875,0.23125" "fs16_30 --noise 0.26875,0.33125" \
+  "fs16_37 --noise 0.33875,0.40125" "tone_a --tone 0.1430511475" "tone_b --tone 0.0773162842"
+SEED ?= 1
+
+.PHONY: grid
+grid: $(BUILD_DIR)/closed_loop
+	@printf '%s\n' $(GRID_CASES) | xargs -P 2 -I{} sh -c 'set -- {}; n=$$1; shift; \
+	  $(BUILD_DIR)/closed_loop --name $$n --seed $(SEED) --out $(BUILD_DIR) \
+	  --spur $(ROOT)/dv/scripts/spur.py --trace "$$@" > $(BUILD_DIR)/$$n.log 2>&1'
+	@cat $(BUILD_DIR)/*.log | grep '^SPUR'

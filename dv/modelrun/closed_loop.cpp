@@ -30,7 +30,7 @@ struct Options {
   double tone2 = 0.0;
   uint64_t samples = uint64_t{1} << 24;
   uint64_t completion = 0;  // 0 keeps the model's 4,160
-  int kg_cold = -1, ks_cold = -1, n_cold = -1, kg = -1, ks = -1;
+  int kg_cold = -1, ks_cold = -1, n_cold = -1, kg = -1, ks = -1, ko = -1;
   int est_log2 = -1, est_cold_log2 = -1, floor_log2 = -1, hold_log2 = -1;
   bool trace = false;
   std::string name = "case";
@@ -322,6 +322,7 @@ double spur_of(Loop& lp, const Options& o, double f0, const std::string& tag) {
     if (std::fgets(line, sizeof line, p)) std::sscanf(line, "SPUR worst_dbfs=%lf", &worst);
     pclose(p);
   }
+  if (o.trace) std::printf("TRACE %s %s", tag.c_str(), line);
   std::remove(bin.c_str());
   return worst;
 }
@@ -352,6 +353,7 @@ int main(int argc, char** argv) {
     else if (a == "--ks-cold") o.ks_cold = std::stoi(next());
     else if (a == "--n-cold") o.n_cold = std::stoi(next());
     else if (a == "--kg") o.kg = std::stoi(next());
+    else if (a == "--ko") o.ko = std::stoi(next());
     else if (a == "--ks") o.ks = std::stoi(next());
     else if (a == "--est-log2") o.est_log2 = std::stoi(next());
     else if (a == "--est-cold-log2") o.est_cold_log2 = std::stoi(next());
@@ -391,6 +393,7 @@ int main(int argc, char** argv) {
   sched = field(sched, 0x300u, o.ks_cold);
   sched = field(sched, 0xF0000u, o.n_cold);
   uint32_t step = tic::kStepReset;
+  step = field(step, 0xFu, o.ko);
   step = field(step, 0xF00u, o.kg);
   step = field(step, 0xF0000u, o.ks);
   lp.write(TIC_REG_EST_CFG, cfg);
