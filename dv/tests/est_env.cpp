@@ -165,6 +165,7 @@ void EstEnv::observe(const CycleIo& io) {
       Swap s;
       s.cycle = io.cycle;
       s.kind = kind;
+      s.restart = coef.last_restart();
       s.active = coef.active;
       s.state = coef.state;
       s.epoch = coef.epoch;

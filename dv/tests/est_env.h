@@ -58,6 +58,7 @@ class EstEnv {
     uint64_t cycle = 0;
     uint64_t window = 0;
     CoefModel::SwapKind kind = CoefModel::kNone;
+    bool restart = false;  // an override or a result with a gain or skew update
     CoefBank active;
     CoefBank state;
     uint32_t epoch = 0;

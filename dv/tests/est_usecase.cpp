@@ -57,6 +57,26 @@ void cold_start(Tb& tb) {
   write_ctrl(tb, TIC_MODE_TRACKING, 7);
 }
 
+void short_epochs(Tb& tb, unsigned log2_blocks, unsigned n_cold, unsigned conv_epochs) {
+  est_write(tb, TIC_REG_EST_CFG,
+            TIC_EST_CFG_EST_LOG2(log2_blocks) | TIC_EST_CFG_EST_COLD_LOG2(log2_blocks) |
+                TIC_EST_CFG_FLOOR_LOG2(floor_log2_of(kEstCfgReset)) |
+                TIC_EST_CFG_HOLD_LOG2(hold_log2_of(kEstCfgReset)));
+  est_write(tb, TIC_REG_EST_SCHED,
+            TIC_EST_SCHED_KG_COLD(kg_cold_of(kEstSchedReset)) |
+                TIC_EST_SCHED_KS_COLD(ks_cold_of(kEstSchedReset)) | TIC_EST_SCHED_N_COLD(n_cold) |
+                TIC_EST_SCHED_CONV_EPOCHS(conv_epochs));
+}
+
+uint64_t short_epoch_cycles(Tb& tb, int epochs) {
+  // 16 blocks, then per epoch the forming, two captures and their completions, with a window
+  // of slack for each verdict
+  const uint64_t window = tb.window_cycles(12);
+  const uint64_t first = 18 * 2048 + window;
+  const uint64_t epoch = 4 * 2048 + 4160 + 5000 + window;
+  return first + static_cast<uint64_t>(epochs) * epoch;
+}
+
 void extreme_pattern(AdcModel& adc) {
   for (int c = 0; c < adc.num_ch(); ++c) {
     const double s = c == 0 ? 1.0 : -1.0;

@@ -5,6 +5,7 @@
 #include "est_env.h"
 #include "est_usecase.h"
 #include "helpers.h"
+#include "tic_model_dp.h"
 #include "tic_regs.h"
 
 namespace tic {
@@ -160,12 +161,15 @@ TIC_TEST(release_apb_errors, TIC_ALL) {
 // IRQ_STATUS CONVERGED is set when CONVERGED rises, again on a later rise,
 // and not while CONVERGED stays high
 TIC_TEST(release_irq_converged, TIC_ALL) {
-  tb.set_cycle_limit(60 * tb.window_cycles(12));
+  const uint64_t budget = short_epoch_cycles(tb, 6);
+  tb.set_cycle_limit(budget + 20 * tb.window_cycles(12));
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
   quiet_converter(tb, adc);
   AdcSource src(tb, adc);
   cold_start(tb);
+  // CONVERGED also needs a quiet gain and skew update, so epochs are kept short
+  short_epochs(tb, 1, 4, 1);
   est_write(tb, TIC_REG_CONV_OFF, 0xFFFF);
   est_write(tb, TIC_REG_CONV_GAIN, 0xFFFF);
   est_write(tb, TIC_REG_CONV_SKEW, 0xFFFF);
@@ -179,7 +183,8 @@ TIC_TEST(release_irq_converged, TIC_ALL) {
   int low_after_fall = 0;
   enum Phase { kFirstRise, kHeld, kFall, kSecondRise, kDone };
   Phase phase = kFirstRise;
-  for (int w = 0; w < 40 && phase != kDone; ++w) {
+  const uint64_t limit = tb.cycle() + budget;
+  while (phase != kDone && tb.cycle() < limit) {
     const WindowVerdict v = settled_verdict(tb, env);
     const bool now = env.loop.converged();
     if (now && !was) {
@@ -363,11 +368,14 @@ TIC_TEST(release_clamp_sticky, TIC_ALL) {
   const double shift = 2.0 - 2.0 / nc;
   const int32_t gain_fg = static_cast<int32_t>(1.2 * TIC_GAIN_CLAMP / shift);
   const int32_t skew_fg = static_cast<int32_t>(1.2 * TIC_SKEW_CLAMP / shift);
+  // gain and skew move at runs that end an epoch, with tracking steps from the first
+  tb.set_cycle_limit(short_epoch_cycles(tb, 4) + 10 * len);
   tb.reset(4);
   LoopCfg cfg = spec_loop_cfg(tb.data_w());
   cfg.kg = 8;
   cfg.ks = 8;
   write_loop_cfg(tb, cfg);
+  short_epochs(tb, 1, 0, conv_epochs_of(kEstSchedReset));
   for (int c = 0; c < nc; ++c) {
     const int32_t sign = c == nc - 1 ? -1 : 1;
     est_write(tb, TIC_REG_FG_GAIN(c), static_cast<uint32_t>(sign * gain_fg) & TIC_GAIN_FIELD_MASK);
@@ -381,18 +389,21 @@ TIC_TEST(release_clamp_sticky, TIC_ALL) {
   size_t runs_seen = 0;
   int results = 0;
   bool cleared = false;
-  for (int w = 0; w < 10; ++w) {
-    settled_verdict(tb, env);
+  const uint64_t limit = tb.cycle() + short_epoch_cycles(tb, 4);
+  while (tb.cycle() < limit) {
+    const WindowVerdict v = settled_verdict(tb, env);
     for (; runs_seen < env.runs.size(); ++runs_seen) {
       expected |= clamp_bits(env.runs[runs_seen].run.clamp_hit);
       hits |= clamp_bits(env.runs[runs_seen].run.clamp_hit);
     }
     const uint32_t misc = est_read(tb, TIC_REG_STICKY_MISC);
     const uint32_t clamps = TIC_SM_CLAMP_OFF | TIC_SM_CLAMP_GAIN | TIC_SM_CLAMP_SKEW;
-    TIC_CHECK((misc & clamps) == expected, "window %d: STICKY_MISC clamp bits 0x%x, model 0x%x", w,
-              misc & clamps, expected);
+    TIC_CHECK((misc & clamps) == expected, "window %llu: STICKY_MISC clamp bits 0x%x, model 0x%x",
+              static_cast<unsigned long long>(v.window), misc & clamps, expected);
 
-    if (!env.swaps.empty() && env.swaps.back().kind == CoefModel::kResult) {
+    // the means are removed at a result with a gain or skew update
+    if (!env.swaps.empty() && env.swaps.back().kind == CoefModel::kResult &&
+        env.swaps.back().restart) {
       const ActBank a = read_active_bank(tb);
       if (a.ok && a.epoch == env.swaps.back().epoch) {
         check_mean_free(tb, a, "release_clamp_sticky");
@@ -411,7 +422,7 @@ TIC_TEST(release_clamp_sticky, TIC_ALL) {
   figure("release_clamp_sticky num_ch=%d runs=%zu results=%d", nc, env.runs.size(), results);
   TIC_CHECK(hits == (TIC_SM_CLAMP_GAIN | TIC_SM_CLAMP_SKEW),
             "stimulus: the runs hit clamp bits 0x%x, gain and skew expected", hits);
-  TIC_CHECK(results >= 3, "only %d loop results checked for a zero mean", results);
+  TIC_CHECK(results >= 2, "only %d gain and skew updates checked for a zero mean", results);
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 
@@ -419,7 +430,7 @@ TIC_TEST(release_clamp_sticky, TIC_ALL) {
 // every swap and the gain and skew means after every loop result
 TIC_TEST(release_loop_leakage, TIC_ALL) {
   const uint64_t len = tb.window_cycles(12);
-  tb.set_cycle_limit(40 * len);
+  tb.set_cycle_limit(short_epoch_cycles(tb, 4) + 10 * len);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
   adc.randomize(kOffsetRange, kGainRange, kSkewRange);
@@ -432,17 +443,21 @@ TIC_TEST(release_loop_leakage, TIC_ALL) {
   cfg.ks = 6;
   cfg.kl = 6;
   write_loop_cfg(tb, cfg);
+  // gain and skew leak at runs that end an epoch, so the epochs are short
+  short_epochs(tb, 1, 0, conv_epochs_of(kEstSchedReset));
   write_ctrl(tb, TIC_MODE_TRACKING, 7);
 
   int checked = 0;
   int results = 0;
+  int updates = 0;
   size_t seen = 0;
-  const uint64_t limit = tb.cycle() + 30 * len;
-  while (checked < 16 && tb.cycle() < limit) {
+  const uint64_t limit = tb.cycle() + short_epoch_cycles(tb, 4);
+  while ((checked < 16 || updates < 3) && tb.cycle() < limit) {
     tb.step();
     if (env.swaps.size() == seen) continue;
     seen = env.swaps.size();
     const bool result = env.swaps.back().kind == CoefModel::kResult;
+    if (result && env.swaps.back().restart) ++updates;
     tb.step(40);
     char where[64];
     std::snprintf(where, sizeof where, "swap %d (window %llu)", checked,
@@ -458,9 +473,11 @@ TIC_TEST(release_loop_leakage, TIC_ALL) {
     if (checked == 8) est_write(tb, TIC_REG_STEP, TIC_STEP_KO(3) | TIC_STEP_KG(5) | TIC_STEP_KS(6));
     if (checked == 11) write_loop_cfg(tb, cfg);
   }
-  figure("release_loop_leakage num_ch=%d swaps=%d loop_results=%d", tb.num_ch(), checked, results);
-  TIC_CHECK(checked == 16, "%d swaps checked of 16", checked);
+  figure("release_loop_leakage num_ch=%d swaps=%d loop_results=%d gain_skew_updates=%d",
+         tb.num_ch(), checked, results, updates);
+  TIC_CHECK(checked >= 16, "%d swaps checked of 16", checked);
   TIC_CHECK(results >= 12, "only %d loop results swapped in", results);
+  TIC_CHECK(updates >= 3, "only %d results with a gain or skew update", updates);
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 

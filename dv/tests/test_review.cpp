@@ -535,7 +535,7 @@ TIC_TEST(review_enable_during_run, TIC_ALL) {
 void override_mean_shift(Tb& tb) {
   const int nc = tb.num_ch();
   const uint64_t len = tb.window_cycles(12);
-  tb.set_cycle_limit(40 * len);
+  tb.set_cycle_limit(short_epoch_cycles(tb, 2) + 10 * len);
   Scoreboard sb(tb);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
@@ -550,12 +550,14 @@ void override_mean_shift(Tb& tb) {
   const double shift = 2.0 - 2.0 / nc;
   const int32_t gain_fg = static_cast<int32_t>(std::lround(1.1667 * TIC_GAIN_CLAMP / shift));
   const int32_t skew_fg = static_cast<int32_t>(std::lround(1.4 * TIC_SKEW_CLAMP / shift));
-  // small gain and skew steps keep the first result close to the mean-shifted foreground
+  // small gain and skew steps from the first update keep its result close to the
+  // mean-shifted foreground
   tb.reset(4);
   LoopCfg cfg = spec_loop_cfg(tb.data_w());
   cfg.kg = 8;
   cfg.ks = 8;
   write_loop_cfg(tb, cfg);
+  short_epochs(tb, 1, 0, conv_epochs_of(kEstSchedReset));
   for (int c = 0; c < nc; ++c) {
     const int32_t sign = c == nc - 1 ? -1 : 1;
     est_write(tb, TIC_REG_FG_GAIN(c), static_cast<uint32_t>(sign * gain_fg) & 0xFFFFu);
@@ -564,13 +566,15 @@ void override_mean_shift(Tb& tb) {
   est_write(tb, TIC_REG_APPLY, TIC_APPLY);
   write_ctrl(tb, TIC_MODE_TRACKING, 7);
 
-  // the first loop result
-  const uint64_t limit = tb.cycle() + 8 * len;
-  while (tb.cycle() < limit &&
-         (env.swaps.empty() || env.swaps.back().kind != CoefModel::kResult))
-    tb.step();
-  TIC_REQUIRE(!env.swaps.empty() && env.swaps.back().kind == CoefModel::kResult,
-              "no loop result swapped in within 8 windows");
+  // the first loop result with a gain and skew update
+  const uint64_t limit = tb.cycle() + short_epoch_cycles(tb, 2);
+  auto updated = [&env]() {
+    return !env.swaps.empty() && env.swaps.back().kind == CoefModel::kResult &&
+           env.swaps.back().restart;
+  };
+  while (tb.cycle() < limit && !updated()) tb.step();
+  TIC_REQUIRE(updated(), "no gain and skew update swapped in within %llu cycles",
+              static_cast<unsigned long long>(limit));
   tb.step(8);
   const ActBank a = act_checked(tb, env, "first loop swap");
 
