@@ -291,7 +291,11 @@ TIC_TEST(est_short_window_runs, TIC_CFG_SMALL) {
   adc.randomize(kOffsetRange, kGainRange, kSkewRange);
   adc.add_tone(random_tone(tb), tone_amplitude(tb.data_w()), 0.3);
   AdcSource src(tb, adc);
-  est_cold_start(tb, 12);
+  // epochs of two blocks, so that several runs solve within the windows checked
+  EstSettings est;
+  est.est_log2 = 1;
+  est.est_cold_log2 = 1;
+  est_cold_start(tb, 12, &est);
   int checked = 0;
   uint32_t last_epoch = 0;
   size_t runs_seen = 0;
