@@ -34,10 +34,14 @@ Timeline
 
 The estimator counts word slots from the first window after reset, every slot
 whether or not it holds a valid word, in an 11-bit slot counter that wraps
-every 2,048 slots. A capture can start only where the counter is 0, so there
+every 2,048 slots. A capture can start only where the counter is 512, so there
 is at most one block every 2,048 word slots. Windows are multiples of 1,024
 word slots long and start where the count since reset is a multiple of 1,024,
-so a capture never straddles a window start.
+so a capture never straddles a window start, and it lies in one qualifier
+block. The offset of 512 puts every completion 576 slots after a multiple of
+1,024, after the verdict of a window that ended there. With captures at 0 every
+completion would fall 64 slots after a window start, before its verdict, and
+every block would be dropped at the shortest windows.
 
 .. list-table::
    :header-rows: 1
@@ -57,7 +61,7 @@ The completion instant is fixed at 4,160 word slots after the capture start,
 so the block's fate does not depend on the engines' own latency. Every engine
 is sized to finish its work on one block within 2,048 word slots.
 
-A capture starts at every slot where the counter is 0, except while weights
+A capture starts at every slot where the counter is 512, except while weights
 are being formed (below). Every capture is counted
 as used or dropped at its completion. The block is dropped, and counted in
 EST_DROP, when any of these holds:
