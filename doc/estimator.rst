@@ -69,13 +69,17 @@ EST_DROP, when any of these holds:
 * one of its 32 words was not accepted by the word gate of the statistics
   (invalid, overranged or next to such a word, in a tripped sub-block, or a
   bypass word);
-* the qualifier block that holds it is blind (:doc:`interface`, qualifier);
+* the qualifier block that holds it fails any of the qualifier's block tests
+  (:doc:`microarchitecture`, qualifier);
 * its completion falls after a window end and no later than the verdict of
   that window;
-* a swap that changed gain or skew happened between its capture start and its
-  completion, an override included;
-* an estimator epoch ended, or weight forming started, between its capture
-  start and its completion.
+* a restart (below) took effect after its capture start and no later than
+  its completion;
+* an estimator epoch ended after its capture start and no later than its
+  completion.
+
+Within one word slot a restart takes effect first, then a verdict with its
+fold and any epoch end, then a completion, then a capture start.
 
 Otherwise the block is used, and in every epoch after the first its
 cross-spectral sums are added to the window sums. A block is attributed to the
@@ -105,7 +109,8 @@ Window
    x[n]   = (s[n] * win[n] + 2^11) >>> 12                  16 bits signed
 
 ``win`` is the periodic Blackman window, rounded to nearest and clamped at 0,
-15 bits unsigned. It is a generated constant table. ``x`` lies in
+15 bits unsigned. It is a generated constant table, computed in double
+precision (``win[98]`` comes from 5,923.500027). ``x`` lies in
 ``[-32767, 32759]``.
 
 Packing
@@ -253,10 +258,10 @@ Folding
 ~~~~~~~
 
 At its completion a used block's sums are scaled by its exponent and added to
-the window sums, ``x_win += sh(x_blk, 16 - 2E)`` for each of the seven sums
-of each mode, in 64-bit signed arithmetic that saturates at
-``[-2^63, 2^63 - 1]`` and sets the estimator's sticky saturation flag
-(STICKY.EST_SAT). The window sums and the epoch sums are 64 bits signed.
+the window sums, ``x_win = sat64(x_win + sh(x_blk, 16 - 2E))`` for each of the
+seven sums of each mode. The sum is formed exactly (the shifted block sum can
+reach 76 bits) and then saturated to ``[-2^63, 2^63 - 1]``, and a saturation
+sets the estimator's sticky flag (STICKY.EST_SAT). The window sums and the epoch sums are 64 bits signed.
 
 At the verdict of a window the window sums fold into the epoch sums with the
 same saturating add when the window is eligible (:doc:`loop`), and are cleared
@@ -280,17 +285,24 @@ When an epoch ends:
 1. ``tic_loop`` is told, with the verdict, that the run ends an epoch, and it
    reads the epoch sums during the run. They do not change until the next
    verdict.
-2. Weights are formed from ``P`` (below). No capture starts until they are
-   complete, and every block in flight is dropped.
-3. ``P`` and the used-block count of the epoch are cleared, and the epoch
-   counter EST_EPOCH counts up.
+2. Every block in flight is dropped, and no capture and no cross-spectral
+   pass starts until new weights are formed. A pass that is running at the
+   epoch end runs to its end, and its block still adds to ``P`` under the rule
+   of the timeline.
+3. Weights are formed from ``P`` (below), starting in the cycle after that
+   pass ends, or after the epoch end when no pass runs. ``P`` is cleared as
+   they are formed, and the epoch counter EST_EPOCH counts up.
 
-The epoch sums and the epoch's used-block count are cleared at the next
-verdict, before that verdict's fold. The epoch sums, the window sums and the
-count are also cleared, and every block in flight is dropped, at a swap that
-takes a loop result with a gain or skew update and at an override, so an epoch
-restarts under the set that its blocks measure. ``P`` and the weights are kept
-across such a restart.
+The epoch sums and the epoch's folded-block count are cleared at the next
+verdict, before that verdict's fold.
+
+A restart is a swap that takes a loop result with a gain or skew update, or an
+override. It takes effect in the word slot where the first word of the window
+that it starts reaches ``tic_stats``. The epoch sums, the window sums and the
+folded-block count are cleared, and every block in flight is dropped, so an
+epoch restarts under the set that its blocks measure. ``P`` and the weights are
+kept across a restart. Gain and skew change at no other swap, because a loop
+run that gives no gain or skew update writes their committed values.
 
 Weights
 ~~~~~~~
@@ -307,7 +319,8 @@ Weights
 1 to 255 hold about half of the 512. The quotient is formed by a restoring
 divider, one bit per cycle, so weight forming takes about 5,000 cycles. The
 new ``r`` replaces the old one only when it is complete, and it is in force for
-every block captured after that.
+every block captured after that. Before the first forming every weight is 0,
+which the first epoch never uses.
 
 Solve and update
 ----------------
@@ -330,13 +343,23 @@ Normalisation and hold
 
 .. code-block:: text
 
-   mx   = bitwise OR of |Ure|, |Uim|, |Vre|, |Vim|, S0, |S1|, S2
-   ns   = lo(mx) - 30
-   x'   = sh(x, ns)   for each of the seven sums        32 bits signed
+   m0   = bitwise OR of |Ure|, |Uim|, max(S0, 0)
+   m1   = bitwise OR of |Vre|, |Vim|, |S1|
+   m2   = max(S2, 0)
+   ns   = max(lo(m0) - 29, lo(m1) - 37, lo(m2) - 45)    over the nonzero m
+   U'   = rnd(U, ns)         S0' = rnd(S0, ns)
+   V'   = rnd(V, ns + 8)     S1' = rnd(S1, ns + 8)
+   S2'  = rnd(S2, ns + 16)
    det  = S0' S2' - S1' S1'
    D    = S0' S2'
 
-A mode is held, and its ``a`` and ``beta`` are zero, when ``mx = 0``, when
+The three groups take shifts 8 bits apart because ``|nu|`` reaches 256, so each
+keeps its own precision, and every primed value has a magnitude of at most
+``2^30``. In primed values the system reads
+``[S0' S1'; S1' S2'] [a; 2^8 beta] = [U'; V']``.
+
+A mode is held, and its ``a`` and ``beta`` are zero, when ``m0``, ``m1`` and
+``m2`` are all 0, when
 ``S0' <= 0`` or ``S2' <= 0``, when ``det <= 0``, or when
 ``lo(det) + HOLD_LOG2 < lo(D)``, that is when the normalised determinant
 ``det / D`` is below about ``2^-HOLD_LOG2``. A tone or a narrow band whose
@@ -351,14 +374,14 @@ For a mode that is not held, with ``ed = lo(det)`` and
 
 .. code-block:: text
 
-   na   = S2' U - S1' V                   complex, 64 bits signed each part
-   nb   = S0' V - S1' U
+   na   = S2' U' - S1' V'                 complex, 64 bits signed each part
+   nb   = S0' V' - S1' U'                 2^8 beta det
    ea   = lo(max(|nare|, |naim|, 1)) - 23
    eb   = lo(max(|nbre|, |nbim|, 1)) - 23
    ma   = sh(na, ea)                      each part 25 bits signed
    mb   = sh(nb, eb)
    A    = sat32( rnd(ma rd, 24 + ed - ea - 28) )      a in 2^-28
-   B    = sat32( rnd(mb rd, 24 + ed - eb - 34) )      beta in 2^-34
+   B    = sat32( rnd(mb rd, 24 + ed - eb - 26) )      beta in 2^-34
 
 ``A`` is ``a_k`` in gain state units (``2^-28``, :doc:`loop`). ``B`` is
 ``beta_k`` in units of ``2^-34``.
