@@ -67,8 +67,8 @@ as used or dropped at its completion. The block is dropped, and counted in
 EST_DROP, when any of these holds:
 
 * one of its 32 words was not accepted by the word gate of the statistics
-  (invalid, overranged or next to such a word, in a tripped sub-block, or a
-  bypass word);
+  (:doc:`microarchitecture`), is a bypass word, or carries an overrange flag
+  in any lane;
 * the qualifier block that holds it fails any of the qualifier's block tests
   (:doc:`microarchitecture`, qualifier);
 * its completion falls after a window end and no later than the verdict of
@@ -252,7 +252,7 @@ For ``f = 1 .. 255`` a block that passes the rule of the timeline adds to the we
 ``P[f] += sat48u( (q[f] << 2E) >>> 16 )``, saturating at ``2^48 - 1``. ``P[0]``
 and ``P[256]`` are masked at every ``NUM_CH`` and are not kept. A saturated
 ``P[f]`` gives that bin a weight near zero, which is harmless, so it sets no
-flag.
+flag. ``P`` is zero after reset.
 
 Folding
 ~~~~~~~
@@ -282,7 +282,8 @@ schedule is in its cold phase (:doc:`loop`). ``EST_LOG2`` and
 
 When an epoch ends:
 
-1. ``tic_loop`` is told, with the verdict, that the run ends an epoch, and it
+1. ``tic_loop`` is told, with the verdict, that the run ends an epoch (the
+   first epoch excepted), and it
    reads the epoch sums during the run. They do not change until the next
    verdict.
 2. Every block in flight is dropped, and no capture and no cross-spectral
@@ -427,8 +428,31 @@ the mode returns to tracking, and the tracking steps KG and KS of the STEP
 register after that. A run that does not end an epoch writes the committed
 gain and skew, so gain and skew move only at runs that end an epoch.
 
-A run that ends an epoch with every mode held, or the first epoch, gives no
-gain or skew update and does not count towards N_COLD or CONV_EPOCHS.
+A run that ends an epoch with every mode held gives no gain or skew update
+and does not count towards N_COLD or CONV_EPOCHS. The first epoch gives no run
+of its own.
+
+Convergence
+~~~~~~~~~~~
+
+CONVERGED needs both the offset count of :doc:`loop` (CONV_WIN quiet runs) and
+a count of quiet updates of gain and skew. An update is quiet when
+``|x4_c - x_c| < CONV_x`` for every channel of every enabled parameter among
+gain and skew. The count goes up at every quiet update, up to 15, and is
+cleared by an update that is not quiet, by an override and by reset. Runs that
+give no gain or skew update leave it alone. CONVERGED is set at the end of a
+run when the offset count has reached CONV_WIN, the run was quiet for the
+offset, and the gain and skew count has reached CONV_EPOCHS. It is cleared at
+the end of a run that fails either.
+
+Readback
+~~~~~~~~
+
+EST_EPOCH counts epoch ends, the first included, and wraps at 16 bits.
+EST_USED is the folded-block count of the current epoch, and during the first
+epoch the count of blocks added to ``P``. EST_DROP counts dropped blocks and
+stops at ``2^32 - 1``. EST_HELD holds the held-mode mask of the last run that
+ended an epoch, bit ``k - 1`` for mode ``k``.
 
 Units
 -----
@@ -569,7 +593,9 @@ while ``o_busy`` is low. The last bin leaves within 1,500 cycles of
      - 5
      - ``E`` of the block of the pass
 
-A pass ends within 2,100 cycles of its ``i_start`` at every ``NUM_CH``.
+A pass ends within 2,040 cycles of its ``i_start`` at every ``NUM_CH``, so it
+is over before the next pass starts 2,048 cycles later. ``o_q_valid`` is never
+high in two consecutive cycles.
 
 ``tic_est_weight`` ports:
 
