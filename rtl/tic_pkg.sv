@@ -213,4 +213,16 @@ package tic_pkg;
   localparam int IRQ_FREEZE = 2;
   localparam int IRQ_W = 3;
 
+  // spectral estimator transform
+  localparam int EST_WORDS_LOG2 = 5;
+  localparam int EST_X_W = 16;
+  localparam int EST_Y_W = 16;
+  localparam int EST_EXP_W = 5;
+  localparam int EST_BIN_IDX_W = 8;
+
+  typedef struct packed {
+    logic signed [EST_Y_W-1:0] im;
+    logic signed [EST_Y_W-1:0] re;
+  } est_cplx_t;
+
 endpackage

@@ -13,7 +13,9 @@ suites=(
   "unit-loop|make -C dv/unit/loop test"
   "unit-coef|make -C dv/unit/coef test"
   "unit-qual-sub|make -C dv/unit/qual_sub test"
+  "unit-est-fft|make -C dv/unit/est_fft test"
   "coef-check|$python scripts/gen_diff_coef.py --check"
+  "est-tables-check|$python scripts/gen_est_tables.py --check"
 )
 
 total_passed=0
@@ -30,8 +32,8 @@ for entry in "${suites[@]}"; do
   count=$(grep -E '^([A-Za-z-]+: *)?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1 |
     sed -E 's/^([A-Za-z-]+: *)?//' || true)
 
-  # the coefficient check is one test judged by its exit code
-  if [[ $name == coef-check ]]; then
+  # the table checks are one test each, judged by the exit code
+  if [[ $name == coef-check || $name == est-tables-check ]]; then
     if ((rc == 0)); then count="1 passed, 0 failed"; else count="0 passed, 1 failed"; fi
   fi
 
