@@ -14,6 +14,7 @@ suites=(
   "unit-coef|make -C dv/unit/coef test"
   "unit-qual-sub|make -C dv/unit/qual_sub test"
   "unit-est-fft|make -C dv/unit/est_fft test"
+  "est-fft-elab|make -C dv/unit/est_fft elab"
   "coef-check|$python scripts/gen_diff_coef.py --check"
   "est-tables-check|$python scripts/gen_est_tables.py --check"
 )

@@ -238,11 +238,23 @@ class Bench {
         error("q %d: high bin (%d, %d), expected (%d, %d)", q, p.hi_re, p.hi_im, hre, him);
       }
     }
-    check_dft(s, y);
+    check_dft(s);
   }
 
-  // the model's spectrum against a double-precision DFT of x
-  void check_dft(const Samples& s, const sp::Spectrum& y) {
+  // the bins of the run against a double-precision DFT of x
+  void check_dft(const Samples& s) {
+    sp::Spectrum y{};
+    y.exp = run_.pairs[0].exp;
+    for (int q = 0; q < kPairs; ++q) {
+      const Pair& p = run_.pairs[q];
+      y.re[q] = p.lo_re;
+      y.im[q] = p.lo_im;
+      if (q < 128) {
+        const int f = q == 0 ? 256 : 256 - q;
+        y.re[f] = p.hi_re;
+        y.im[f] = p.hi_im;
+      }
+    }
     std::vector<double> x(sp::kNb);
     for (int n = 0; n < sp::kNb; ++n) {
       const int64_t prod = int64_t{s[n]} * sp::window(n) + (1 << 11);
@@ -341,6 +353,46 @@ bool small_block(Bench& b, const std::string& name, const Samples& s) {
   return b.end();
 }
 
+int bitrev8(int q) {
+  int r = 0;
+  for (int b = 0; b < 8; ++b) r |= ((q >> b) & 1) << (7 - b);
+  return r;
+}
+
+// true when the imaginary part of some conjugated split output, Y[256 - q], is
+// formed from a value that sits exactly on a rounding tie
+bool conj_tie(const Samples& s) {
+  sp::StageTrace trace{};
+  sp::transform_traced(s.data(), &trace);
+  const int shift = 16 + trace.sg[8];
+  for (int q = 1; q < 128; ++q) {
+    const int a = bitrev8(q);
+    const int c = bitrev8(256 - q);
+    const int64_t sim = int64_t{trace.im[8][a]} - trace.im[8][c];
+    const int64_t dre = int64_t{trace.re[8][a]} - trace.re[8][c];
+    const int64_t dim = int64_t{trace.im[8][a]} + trace.im[8][c];
+    const int64_t pre = sp::twiddle_re(q) * dre - sp::twiddle_im(q) * dim;
+    const int64_t y = sim * (int64_t{1} << 15) + pre + (int64_t{1} << (shift - 1));
+    if ((y & ((int64_t{1} << shift) - 1)) == 0) return true;
+  }
+  return false;
+}
+
+bool split_tie(Bench& b) {
+  b.begin("split_tie");
+  const int amplitudes[] = {20, 300, 4095};
+  for (int tries = 0; tries < 300000; ++tries) {
+    const int amp = amplitudes[tries % 3];
+    const Samples s = uniform(b, -amp, amp);
+    if (!conj_tie(s)) continue;
+    b.capture(s, in_order(), false);
+    b.finish(s);
+    return b.end();
+  }
+  b.error("no block with a rounding tie in a conjugated split output was found");
+  return b.end();
+}
+
 bool back_to_back(Bench& b) {
   b.begin("back_to_back");
   const Samples first = uniform(b, kSmin, kSmax);
@@ -403,6 +455,7 @@ int main(int argc, char** argv) {
   run(small_block(bench, "small_3", uniform(bench, -3, 3)));
   run(small_block(bench, "small_40", uniform(bench, -40, 40)));
   run(small_block(bench, "small_tone", tone(12.0, -50.0, 0.0)));
+  run(split_tie(bench));
   run(back_to_back(bench));
 
   std::printf("  est_fft: last bin at most %ld cycles after i_start, DFT error at most %.2f LSB, "
