@@ -25,11 +25,14 @@ module tic_est_fft
   localparam int GROUP_W = 7;
   localparam int SLOT_W = 4;
   localparam int CAP_POINTS = LANES / 2;
+  localparam int CAP_W = LANES * S_W;
+  localparam int INDEX_W = BUF_ADDR_W;
   localparam int CAP_GROUPS = (1 << EST_WORDS_LOG2) / 2;
 
-  // the first stage reads a word of eight points from each half of the capture
-  // buffer and runs its eight butterflies over nine slots; the later stages and
-  // the split stage read two words of two points for two butterflies
+  // the first stage reads a word of sixteen samples from each half of the capture
+  // buffer and runs its eight butterflies over nine slots, once without the
+  // butterflies to find the range of x; the later stages and the split stage
+  // read two words of two points for two butterflies
   localparam logic [SLOT_W-1:0] CAP_LAST_SLOT = SLOT_W'(CAP_POINTS);
   localparam logic [GROUP_W-1:0] CAP_LAST_GROUP = GROUP_W'(CAP_GROUPS - 1);
   localparam logic [GROUP_W-1:0] STAGE_LAST_GROUP = GROUP_W'(HALF / 2 - 1);
@@ -60,11 +63,10 @@ module tic_est_fft
   endfunction
 
   // capture buffer
-  logic                                   cap_rd_en;
-  logic [EST_WORDS_LOG2-1:0]              cap_rd_addr;
-  logic [         LANES-1:0][EST_X_W-1:0] cap_rdata;
-  logic                                   cap_pending;
-  logic [               1:0]              cap_sg;
+  logic                               cap_rd_en;
+  logic [EST_WORDS_LOG2-1:0]          cap_rd_addr;
+  logic [         LANES-1:0][S_W-1:0] cap_rdata;
+  logic                               cap_pending;
 
   tic_est_fft_cap u_cap (
       .i_clk     (i_clk),
@@ -75,8 +77,7 @@ module tic_est_fft
       .i_rd_en   (cap_rd_en),
       .i_rd_addr (cap_rd_addr),
       .o_rd_data (cap_rdata),
-      .o_pending (cap_pending),
-      .o_sg      (cap_sg)
+      .o_pending (cap_pending)
   );
 
   // sequencer
@@ -86,6 +87,7 @@ module tic_est_fft
   logic      [       SLOT_W-1:0] slot_r;
   logic      [              1:0] sg_r;
   logic      [    EST_EXP_W-1:0] exp_r;
+  logic                          range_r;
   logic                          above13_r;
   logic                          above14_r;
   logic                          first_stage;
@@ -96,6 +98,10 @@ module tic_est_fft
   logic                          pipe_empty;
   logic      [              1:0] next_sg;
 
+  logic                          win_busy;
+  logic                          win_valid;
+  logic                          x_above13;
+  logic                          x_above14;
   logic                          bf_busy;
   logic                          bf_valid;
   logic                          bf_split;
@@ -114,7 +120,7 @@ module tic_est_fft
   assign last_group = first_stage ? CAP_LAST_GROUP :
                       split_stage ? SPLIT_LAST_GROUP : STAGE_LAST_GROUP;
   assign cursor_end = (slot_r == last_slot) && (group_r == last_group);
-  assign pipe_empty = !cur1_r.valid && !cur2_r.valid && !bf_busy;
+  assign pipe_empty = !cur1_r.valid && !cur2_r.valid && !win_busy && !bf_busy;
   assign next_sg = stage_shift(above13_r, above14_r);
 
   always_ff @(posedge i_clk) begin
@@ -125,12 +131,17 @@ module tic_est_fft
       slot_r    <= '0;
       sg_r      <= '0;
       exp_r     <= '0;
+      range_r   <= 1'b0;
       above13_r <= 1'b0;
       above14_r <= 1'b0;
     end else begin
       if (bf_valid && !bf_split) begin
         above13_r <= above13_r || bf_above13;
         above14_r <= above14_r || bf_above14;
+      end
+      if (win_valid && range_r) begin
+        above13_r <= above13_r || x_above13;
+        above14_r <= above14_r || x_above14;
       end
       case (state_r)
         ST_IDLE: begin
@@ -144,8 +155,7 @@ module tic_est_fft
             stage_r   <= '0;
             group_r   <= '0;
             slot_r    <= '0;
-            sg_r      <= cap_sg;
-            exp_r     <= EST_EXP_W'(cap_sg);
+            range_r   <= 1'b1;
             above13_r <= 1'b0;
             above14_r <= 1'b0;
           end
@@ -162,7 +172,16 @@ module tic_est_fft
         end
         default: begin
           if (pipe_empty) begin
-            if (split_stage) begin
+            if (range_r) begin
+              state_r   <= ST_RUN;
+              range_r   <= 1'b0;
+              group_r   <= '0;
+              slot_r    <= '0;
+              sg_r      <= next_sg;
+              exp_r     <= EST_EXP_W'(next_sg);
+              above13_r <= 1'b0;
+              above14_r <= 1'b0;
+            end else if (split_stage) begin
               state_r <= ST_IDLE;
             end else begin
               state_r   <= ST_RUN;
@@ -244,18 +263,18 @@ module tic_est_fft
   end
 
   // operand words
-  logic      [LANES-1:0][EST_X_W-1:0] first_r;
-  logic      [BUF_W-1:0]              second_r;
-  est_cplx_t                          src_lo;
-  est_cplx_t                          src_hi;
-  est_cplx_t                          first_lo;
-  est_cplx_t                          first_hi;
-  est_cplx_t                          second_lo;
-  est_cplx_t                          second_hi;
+  logic      [CAP_W-1:0] first_r;
+  logic      [BUF_W-1:0] second_r;
+  est_cplx_t             src_lo;
+  est_cplx_t             src_hi;
+  est_cplx_t             first_lo;
+  est_cplx_t             first_hi;
+  est_cplx_t             second_lo;
+  est_cplx_t             second_hi;
 
   always_ff @(posedge i_clk) begin
     if (cur1_r.valid && cur1_r.slot == '0) begin
-      first_r <= first_stage ? cap_rdata : (LANES * EST_X_W)'(src_rdata);
+      first_r <= first_stage ? cap_rdata : CAP_W'(src_rdata);
     end
     if (cur2_r.valid && cur2_r.slot == '0) begin
       second_r <= src_rdata;
@@ -264,45 +283,48 @@ module tic_est_fft
 
   assign src_lo    = src_rdata[$bits(est_cplx_t)-1:0];
   assign src_hi    = src_rdata[BUF_W-1:$bits(est_cplx_t)];
-  assign first_lo  = {first_r[1], first_r[0]};
-  assign first_hi  = {first_r[3], first_r[2]};
+  assign first_lo  = first_r[$bits(est_cplx_t)-1:0];
+  assign first_hi  = first_r[BUF_W-1:$bits(est_cplx_t)];
   assign second_lo = second_r[$bits(est_cplx_t)-1:0];
   assign second_hi = second_r[BUF_W-1:$bits(est_cplx_t)];
 
   // butterfly issue, two cycles behind the reads
-  logic                          bf_in_valid;
-  logic      [EST_BIN_IDX_W-1:0] bf_tw;
-  logic      [EST_BIN_IDX_W-1:0] bf_in_tag;
-  est_cplx_t                     bf_a;
-  est_cplx_t                     bf_b;
-  logic      [   BUF_ADDR_W-1:0] index;
-  logic      [   BUF_ADDR_W-1:0] tw_mask;
-  logic                          second_slot;
-  logic      [      GROUP_W-1:0] group;
-  logic      [EST_BIN_IDX_W-1:0] q;
+  logic                                       issue_valid;
+  logic                                       win_in_valid;
+  logic      [      INDEX_W-1:0]              win_index;
+  logic      [              3:0][    S_W-1:0] win_s;
+  logic      [      INDEX_W-1:0]              win_out_index;
+  logic      [              3:0][EST_X_W-1:0] win_x;
+  logic                                       bf_in_valid;
+  logic      [EST_BIN_IDX_W-1:0]              bf_tw;
+  logic      [EST_BIN_IDX_W-1:0]              bf_in_tag;
+  est_cplx_t                                  bf_a;
+  est_cplx_t                                  bf_b;
+  logic      [   BUF_ADDR_W-1:0]              index;
+  logic      [   BUF_ADDR_W-1:0]              tw_mask;
+  logic                                       second_slot;
+  logic      [      GROUP_W-1:0]              group;
+  logic      [              2:0]              lane_pair;
+  logic      [EST_BIN_IDX_W-1:0]              q;
 
   always_comb begin
     group       = cur2_r.group;
     second_slot = cur2_r.slot[0];
+    lane_pair   = cur2_r.slot[2:0];
     tw_mask     = BUF_ADDR_W'({BUF_ADDR_W{1'b1}} << stage_r);
-    bf_in_valid = cur2_r.valid;
+    issue_valid = cur2_r.valid;
     q           = '0;
-    if (first_stage) begin
-      bf_in_valid = cur2_r.valid && (cur2_r.slot < CAP_LAST_SLOT);
-      index       = {group[EST_WORDS_LOG2-2:0], cur2_r.slot[2:0]};
-      bf_a        = {first_r[2*cur2_r.slot[2:0]+1], first_r[2*cur2_r.slot[2:0]]};
-      bf_b        = {cap_rdata[2*cur2_r.slot[2:0]+1], cap_rdata[2*cur2_r.slot[2:0]]};
-    end else if (!split_stage || group == '0) begin
-      index = {group[BUF_ADDR_W-2:0], second_slot};
-      bf_a  = second_slot ? first_hi : first_lo;
-      bf_b  = second_slot ? second_hi : src_lo;
-      q     = second_slot ? EST_BIN_IDX_W'(HALF) : '0;
-    end else begin
-      bf_in_valid = cur2_r.valid && !(second_slot && group == SPLIT_LAST_GROUP);
+    index       = {group[BUF_ADDR_W-2:0], second_slot};
+    bf_a        = second_slot ? first_hi : first_lo;
+    bf_b        = second_slot ? second_hi : src_lo;
+    if (split_stage && group != '0) begin
+      issue_valid = cur2_r.valid && !(second_slot && group == SPLIT_LAST_GROUP);
       index = '0;
       bf_a = second_slot ? second_lo : first_lo;
       bf_b = second_slot ? first_hi : src_hi;
       q = second_slot ? EST_BIN_IDX_W'(HALF) - EST_BIN_IDX_W'(group) : EST_BIN_IDX_W'(group);
+    end else if (split_stage) begin
+      q = second_slot ? EST_BIN_IDX_W'(HALF) : '0;
     end
     if (split_stage) begin
       bf_tw     = q;
@@ -310,6 +332,47 @@ module tic_est_fft
     end else begin
       bf_tw     = {index & tw_mask, 1'b0};
       bf_in_tag = EST_BIN_IDX_W'(index);
+    end
+    bf_in_valid = !first_stage && issue_valid;
+
+    // the first stage windows its samples on the way in
+    win_in_valid = first_stage && cur2_r.valid && (cur2_r.slot < CAP_LAST_SLOT);
+    win_index = {group[EST_WORDS_LOG2-2:0], lane_pair};
+    win_s[0] = first_r[2*S_W*lane_pair+:S_W];
+    win_s[1] = first_r[(2*lane_pair+1)*S_W+:S_W];
+    win_s[2] = cap_rdata[2*lane_pair];
+    win_s[3] = cap_rdata[2*lane_pair+1];
+    if (first_stage) begin
+      bf_in_valid = win_valid && !range_r;
+      bf_tw       = {win_out_index, 1'b0};
+      bf_in_tag   = EST_BIN_IDX_W'(win_out_index);
+      bf_a        = {win_x[1], win_x[0]};
+      bf_b        = {win_x[3], win_x[2]};
+    end
+  end
+
+  tic_est_fft_win #(
+      .INFO_W(INDEX_W)
+  ) u_win (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(win_in_valid),
+      .i_info (win_index),
+      .i_index(win_index),
+      .i_s    (win_s),
+      .o_busy (win_busy),
+      .o_valid(win_valid),
+      .o_info (win_out_index),
+      .o_x    (win_x)
+  );
+
+  // range of x for the first stage shift
+  always_comb begin
+    x_above13 = 1'b0;
+    x_above14 = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      x_above13 |= (win_x[k][EST_X_W-1:13] != '0) && (win_x[k][EST_X_W-1:13] != '1);
+      x_above14 |= (win_x[k][EST_X_W-1:14] != '0) && (win_x[k][EST_X_W-1:14] != '1);
     end
   end
 

@@ -41,14 +41,24 @@ module tic_ram_sp #(
   assign o_rdata = read_r ? macro_rdata : hold_r;
 
   // macro tiling
-  if ((DEPTH == 32 || DEPTH == 64) && WIDTH == 256) begin : g_64x256
+  if ((DEPTH == 32 || DEPTH == 64) && (WIDTH == 208 || WIDTH == 256)) begin : g_64x256
+    localparam int MACRO_W = 256;
+    logic [MACRO_W-1:0] rdata_wide;
+
+    assign macro_rdata = rdata_wide[WIDTH-1:0];
+
+    if (WIDTH < MACRO_W) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^rdata_wide[MACRO_W-1:WIDTH];
+    end
+
     fakeram7_64x256 u_ram (
         .clk    (i_clk),
         .ce_in  (i_en),
         .we_in  (i_we),
         .addr_in(6'(i_addr)),
-        .wd_in  (i_wdata),
-        .rd_out (macro_rdata)
+        .wd_in  (MACRO_W'(i_wdata)),
+        .rd_out (rdata_wide)
     );
   end else if (DEPTH == 128 && WIDTH == 64) begin : g_128x64
     fakeram7_128x64 u_ram (
@@ -63,9 +73,11 @@ module tic_ram_sp #(
     localparam int HALF_W = 32;
     logic [2*HALF_W-1:0] wdata_wide;
     logic [2*HALF_W-1:0] rdata_wide;
+    logic                unused_pad;
 
     assign wdata_wide  = (2 * HALF_W)'(i_wdata);
     assign macro_rdata = rdata_wide[WIDTH-1:0];
+    assign unused_pad  = ^rdata_wide[2*HALF_W-1:WIDTH];
 
     for (genvar h = 0; h < 2; h++) begin : g_half
       fakeram7_256x32 u_ram (

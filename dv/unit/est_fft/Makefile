@@ -5,7 +5,7 @@ JOBS := 2
 SETS := base
 CASES_PER_SET := 17
 
-RTL := rtl/tic_pkg.sv rtl/tic_est_tables_pkg.sv rtl/tic_ram_sp.sv rtl/tic_est_fft_cap.sv \
+RTL := rtl/tic_pkg.sv rtl/tic_est_tables_pkg.sv rtl/tic_ram_sp.sv rtl/tic_est_fft_cap.sv rtl/tic_est_fft_win.sv \
   rtl/tic_est_fft_bfly.sv rtl/tic_est_fft.sv
 VERILATOR_FLAGS := -Wno-UNUSEDPARAM
 BENCH_FLAGS = -I$(ROOT)/dv/model -I$(ROOT)/dv/unit
