@@ -13,5 +13,6 @@ rtl/tic_regs.sv
 rtl/tic_top.sv
 rtl/tic_ram_sp.sv
 rtl/tic_est_fft_cap.sv
+rtl/tic_est_fft_win.sv
 rtl/tic_est_fft_bfly.sv
 rtl/tic_est_fft.sv
