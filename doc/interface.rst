@@ -453,6 +453,21 @@ W1S write one to set.
      - RW
      - 16
      - smallest share of accepted words, in 1/256 of a window
+   * - 0x060
+     - EST_CFG
+     - [3:0] EST_LOG2, [11:8] EST_COLD_LOG2, [20:16] FLOOR_LOG2, [28:24] HOLD_LOG2
+     - RW
+     - EST_LOG2 7, EST_COLD_LOG2 5, FLOOR_LOG2 16, HOLD_LOG2 6
+     - folded blocks that end an estimator epoch (2^EST_LOG2, 2^EST_COLD_LOG2 in the
+       cold phase), weight floor and hold threshold, see :doc:`estimator`
+   * - 0x064
+     - EST_SCHED
+     - [1:0] KG_COLD, [9:8] KS_COLD, [19:16] N_COLD, [27:24] CONV_EPOCHS
+     - RW
+     - KG_COLD 0, KS_COLD 0, N_COLD 4, CONV_EPOCHS 3
+     - cold gain and skew steps 2^-k, epoch updates in the cold phase, and
+       consecutive quiet epoch updates needed for CONVERGED; CONV_EPOCHS 0 is
+       illegal
    * - 0x100 + 4c
      - FG_OFF[c]
      - [13:0] signed
@@ -501,6 +516,30 @@ W1S write one to set.
      - RO
      - 0
      - snapshots taken since reset, wrapping
+   * - 0x2D0
+     - EST_EPOCH
+     - [15:0]
+     - RO
+     - 0
+     - estimator epochs ended since reset, wrapping
+   * - 0x2D4
+     - EST_USED
+     - [15:0]
+     - RO
+     - 0
+     - blocks folded into the current estimator epoch
+   * - 0x2D8
+     - EST_DROP
+     - [31:0]
+     - RO
+     - 0
+     - estimator blocks dropped since reset, saturating
+   * - 0x2DC
+     - EST_HELD
+     - [NUM_CH/2-1:0]
+     - RO
+     - 0
+     - modes held at the last epoch end, bit ``k - 1`` for mode ``k``
    * - 0x400 + 32c
      - SNAP[c]
      - eight words
@@ -549,10 +588,12 @@ W1S write one to set.
      - correction saturated on a valid word, per channel
    * - 0x70C
      - STICKY_MISC
-     - [0] ACC_SAT, [1] CLAMP_OFF, [2] CLAMP_GAIN, [3] CLAMP_SKEW, [4] FREEZE
+     - [0] ACC_SAT, [1] CLAMP_OFF, [2] CLAMP_GAIN, [3] CLAMP_SKEW, [4] FREEZE,
+       [5] EST_SAT
      - W1C
      - 0
-     - statistics saturation, clamp hits per parameter, freeze events
+     - statistics saturation, clamp hits per parameter, freeze events, saturation
+       of an estimator sum
    * - 0x710
      - IRQ_EN
      - [0] CONVERGED, [1] SATURATION, [2] FREEZE
@@ -578,8 +619,9 @@ the window was eligible and VERDICT_SEEN once any window has been judged.
 events are:
 
 * CONVERGED: the CONVERGED status bit rises;
-* SATURATION: an overrange, a correction saturation or a statistics saturation
-  is seen, each time one is seen (not only when its sticky bit first sets);
+* SATURATION: an overrange, a correction saturation, a statistics saturation or
+  an estimator saturation is seen, each time one is seen (not only when its
+  sticky bit first sets);
 * FREEZE: a window is judged not eligible for a qualifier reason while the mode
   is tracking.
 
@@ -599,7 +641,7 @@ value in the first access cycle.
   more and an address not aligned to 4 bytes;
 * a write to a read-only register;
 * a write whose resulting field value is illegal (MODE 3, WIN_LOG2 outside 12
-  to 24, CONV_WIN 0, a foreground value beyond its clamp).
+  to 24, CONV_WIN 0, CONV_EPOCHS 0, a foreground value beyond its clamp).
 
 An access cycle counts only after its own setup cycle. A transfer cut off by
 reset gets no response, and the master starts again with a setup cycle. A read

@@ -5,40 +5,45 @@ module tic_fv_regs
     parameter int DATA_W = 10,
     parameter int DIFF_TAPS = 7
 ) (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic                              i_psel,
-    input logic                              i_penable,
-    input logic                              i_pwrite,
-    input logic [APB_ADDR_W-1:0]             i_paddr,
-    input logic [          31:0]             i_pwdata,
-    input logic [           3:0]             i_pstrb,
-    input logic [           2:0]             i_pprot,
-    input logic [    NUM_CH-1:0][ OFF_W-1:0] i_act_off,
-    input logic [    NUM_CH-1:0][GAIN_W-1:0] i_act_gain,
-    input logic [    NUM_CH-1:0][SKEW_W-1:0] i_act_skew,
-    input logic [          31:0]             i_epoch,
-    input logic                              i_apply_pending,
-    input logic                              i_result_pending,
-    input logic [          31:0]             i_win_count,
-    input logic [    NUM_CH-1:0][ ACC_W-1:0] i_snap_s1,
-    input logic [    NUM_CH-1:0][ ACC_W-1:0] i_snap_alt,
-    input logic [    NUM_CH-1:0][ ACC_W-1:0] i_snap_s2,
-    input logic [    NUM_CH-1:0][ ACC_W-1:0] i_snap_x,
-    input logic [WORD_CNT_W-1:0]             i_snap_cnt,
-    input logic [WORD_CNT_W-1:0]             i_snap_gated,
-    input logic [WIN_LOG2_W-1:0]             i_snap_win_log2,
-    input logic                              i_snap_sat,
-    input logic [    NUM_CH-1:0]             i_ovr_ch,
-    input logic [    NUM_CH-1:0]             i_sat_ch,
-    input logic                              i_acc_sat,
-    input logic [           2:0]             i_clamp_hit,
-    input logic                              i_converged,
-    input logic                              i_verdict_valid,
-    input logic                              i_eligible,
-    input logic [      WR_W-1:0]             i_win_reasons,
-    input logic [      BR_W-1:0]             i_win_blk_reasons,
-    input logic                              i_freeze
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input logic                               i_psel,
+    input logic                               i_penable,
+    input logic                               i_pwrite,
+    input logic [ APB_ADDR_W-1:0]             i_paddr,
+    input logic [           31:0]             i_pwdata,
+    input logic [            3:0]             i_pstrb,
+    input logic [            2:0]             i_pprot,
+    input logic [     NUM_CH-1:0][ OFF_W-1:0] i_act_off,
+    input logic [     NUM_CH-1:0][GAIN_W-1:0] i_act_gain,
+    input logic [     NUM_CH-1:0][SKEW_W-1:0] i_act_skew,
+    input logic [           31:0]             i_epoch,
+    input logic                               i_apply_pending,
+    input logic                               i_result_pending,
+    input logic [           31:0]             i_win_count,
+    input logic [     NUM_CH-1:0][ ACC_W-1:0] i_snap_s1,
+    input logic [     NUM_CH-1:0][ ACC_W-1:0] i_snap_alt,
+    input logic [     NUM_CH-1:0][ ACC_W-1:0] i_snap_s2,
+    input logic [     NUM_CH-1:0][ ACC_W-1:0] i_snap_x,
+    input logic [ WORD_CNT_W-1:0]             i_snap_cnt,
+    input logic [ WORD_CNT_W-1:0]             i_snap_gated,
+    input logic [ WIN_LOG2_W-1:0]             i_snap_win_log2,
+    input logic                               i_snap_sat,
+    input logic [     NUM_CH-1:0]             i_ovr_ch,
+    input logic [     NUM_CH-1:0]             i_sat_ch,
+    input logic                               i_acc_sat,
+    input logic [            2:0]             i_clamp_hit,
+    input logic                               i_converged,
+    input logic                               i_verdict_valid,
+    input logic                               i_eligible,
+    input logic [       WR_W-1:0]             i_win_reasons,
+    input logic [       BR_W-1:0]             i_win_blk_reasons,
+    input logic                               i_freeze,
+    input logic [EST_EPOCH_W-1:0]             i_est_epoch,
+    input logic [ EST_USED_W-1:0]             i_est_used,
+    input logic [ EST_DROP_W-1:0]             i_est_drop,
+    input logic [   NUM_CH/2-1:0]             i_est_held,
+    input logic                               i_est_sat
 );
 
   logic      [          31:0]             prdata;
@@ -54,6 +59,7 @@ module tic_fv_regs
   logic      [    NUM_CH-1:0][SKEW_W-1:0] fg_skew;
   loop_cfg_t                              loop_cfg;
   qual_cfg_t                              qual_cfg;
+  est_cfg_t                               est_cfg;
 
   tic_regs #(
       .NUM_CH   (NUM_CH),
@@ -82,6 +88,7 @@ module tic_fv_regs
       .o_fg_skew        (fg_skew),
       .o_loop_cfg       (loop_cfg),
       .o_qual_cfg       (qual_cfg),
+      .o_est_cfg        (est_cfg),
       .i_act_off        (i_act_off),
       .i_act_gain       (i_act_gain),
       .i_act_skew       (i_act_skew),
@@ -106,7 +113,12 @@ module tic_fv_regs
       .i_eligible       (i_eligible),
       .i_win_reasons    (i_win_reasons),
       .i_win_blk_reasons(i_win_blk_reasons),
-      .i_freeze         (i_freeze)
+      .i_freeze         (i_freeze),
+      .i_est_epoch      (i_est_epoch),
+      .i_est_used       (i_est_used),
+      .i_est_drop       (i_est_drop),
+      .i_est_held       (i_est_held),
+      .i_est_sat        (i_est_sat)
   );
 
   // held configuration as one word
@@ -126,6 +138,8 @@ module tic_fv_regs
       loop_cfg
   ) + $bits(
       qual_cfg
+  ) + $bits(
+      est_cfg
   ) + IRQ_W;
 
   logic [CFG_W-1:0] cfg;
@@ -144,7 +158,7 @@ module tic_fv_regs
   logic             irq_expected;
 
   assign cfg = {
-    mode, loop_en, win_log2, fg_off, fg_gain, fg_skew, loop_cfg, qual_cfg, u_regs.irq_en_r
+    mode, loop_en, win_log2, fg_off, fg_gain, fg_skew, loop_cfg, qual_cfg, est_cfg, u_regs.irq_en_r
   };
   assign access = i_rst_n && i_psel && i_penable;
   assign saturation_seen = u_regs.irq_status_r[IRQ_SATURATION];
@@ -163,6 +177,7 @@ module tic_fv_regs
   end
 
   assign held_legal = fg_legal && mode != 2'd3 && loop_cfg.conv_windows != '0
+      && est_cfg.conv_epochs != '0
       && win_log2 >= WIN_LOG2_W'(WIN_LOG2_MIN) && win_log2 <= WIN_LOG2_W'(WIN_LOG2_MAX);
 
   // previous cycle, and whether a transfer has had its setup phase
@@ -174,7 +189,7 @@ module tic_fv_regs
     read_wait_r  <= access && started_r && !i_pwrite && !pready;
     write_ok_r   <= pready && i_pwrite && !pslverr;
     write_err_r  <= pslverr && i_pwrite;
-    saturation_r <= i_rst_n && ((|i_ovr_ch) || (|i_sat_ch) || i_acc_sat);
+    saturation_r <= i_rst_n && ((|i_ovr_ch) || (|i_sat_ch) || i_acc_sat || i_est_sat);
   end
 
   // the proof starts in reset

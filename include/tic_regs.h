@@ -24,6 +24,8 @@
 #define TIC_REG_RHO_NYQ_TH     0x04Cu
 #define TIC_REG_GATE_MAX       0x050u
 #define TIC_REG_MIN_FILL       0x054u
+#define TIC_REG_EST_CFG        0x060u
+#define TIC_REG_EST_SCHED      0x064u
 #define TIC_REG_FG_OFF(c)      (0x100u + 4u * (c))
 #define TIC_REG_FG_GAIN(c)     (0x140u + 4u * (c))
 #define TIC_REG_FG_SKEW(c)     (0x180u + 4u * (c))
@@ -32,6 +34,10 @@
 #define TIC_REG_ACT_SKEW(c)    (0x280u + 4u * (c))
 #define TIC_REG_EPOCH          0x2C0u
 #define TIC_REG_WIN_COUNT      0x2C4u
+#define TIC_REG_EST_EPOCH      0x2D0u
+#define TIC_REG_EST_USED       0x2D4u
+#define TIC_REG_EST_DROP       0x2D8u
+#define TIC_REG_EST_HELD       0x2DCu
 #define TIC_REG_SNAP(c)        (0x400u + 32u * (c))
 #define TIC_SNAP_S1_LO         0x00u
 #define TIC_SNAP_S1_HI         0x04u
@@ -88,6 +94,21 @@
 #define TIC_STEP_KS(v)           (((uint32_t)(v) & 0xFu) << 16)
 #define TIC_STEP_KL(v)           (((uint32_t)(v) & 0x1Fu) << 24)
 
+/* EST_CFG */
+#define TIC_EST_CFG_EST_LOG2(v)      ((uint32_t)(v) & 0xFu)
+#define TIC_EST_CFG_EST_COLD_LOG2(v) (((uint32_t)(v) & 0xFu) << 8)
+#define TIC_EST_CFG_FLOOR_LOG2(v)    (((uint32_t)(v) & 0x1Fu) << 16)
+#define TIC_EST_CFG_HOLD_LOG2(v)     (((uint32_t)(v) & 0x1Fu) << 24)
+
+/* EST_SCHED */
+#define TIC_EST_SCHED_KG_COLD(v)     ((uint32_t)(v) & 0x3u)
+#define TIC_EST_SCHED_KS_COLD(v)     (((uint32_t)(v) & 0x3u) << 8)
+#define TIC_EST_SCHED_N_COLD(v)      (((uint32_t)(v) & 0xFu) << 16)
+#define TIC_EST_SCHED_CONV_EPOCHS(v) (((uint32_t)(v) & 0xFu) << 24)
+
+/* EST_HELD, mode k = 1 .. NUM_CH / 2 */
+#define TIC_EST_HELD_MODE(k)     (1u << ((k) - 1))
+
 /* coefficient clamps */
 #define TIC_OFF_CLAMP            4096
 #define TIC_GAIN_CLAMP           15729
@@ -133,6 +154,7 @@
 #define TIC_SM_CLAMP_GAIN        (1u << 2)
 #define TIC_SM_CLAMP_SKEW        (1u << 3)
 #define TIC_SM_FREEZE            (1u << 4)
+#define TIC_SM_EST_SAT           (1u << 5)
 
 /* IRQ_EN, IRQ_STATUS */
 #define TIC_IRQ_CONVERGED        (1u << 0)

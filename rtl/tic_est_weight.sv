@@ -120,6 +120,7 @@ module tic_est_weight #(
   assign last_step = step_r == STEP_W'(R_W - 1);
 
   // sequence
+  // reset does not reach the ram, so P is zeroed bin by bin before the first q can arrive
   always_comb begin
     state_nxt = state_r;
     bin_nxt   = bin_r;

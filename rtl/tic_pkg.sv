@@ -110,6 +110,22 @@ package tic_pkg;
     logic [7:0]  min_fill;
   } qual_cfg_t;
 
+  // spectral estimator settings and readback widths
+  typedef struct packed {
+    logic [3:0] est_log2;
+    logic [3:0] est_cold_log2;
+    logic [4:0] floor_log2;
+    logic [4:0] hold_log2;
+    logic [1:0] kg_cold;
+    logic [1:0] ks_cold;
+    logic [3:0] n_cold;
+    logic [3:0] conv_epochs;
+  } est_cfg_t;
+
+  localparam int EST_EPOCH_W = 16;
+  localparam int EST_USED_W = 16;
+  localparam int EST_DROP_W = 32;
+
   // block verdict reasons
   localparam int BR_EMPTY = 0;
   localparam int BR_OVR = 1;
@@ -144,6 +160,14 @@ package tic_pkg;
   localparam logic [15:0] RHO_NYQ_TH_RESET = 16'd55706;
   localparam logic [7:0] GATE_MAX_RESET = 8'd128;
   localparam logic [7:0] MIN_FILL_RESET = 8'd16;
+  localparam logic [3:0] EST_LOG2_RESET = 4'd7;
+  localparam logic [3:0] EST_COLD_LOG2_RESET = 4'd5;
+  localparam logic [4:0] FLOOR_LOG2_RESET = 5'd16;
+  localparam logic [4:0] HOLD_LOG2_RESET = 5'd6;
+  localparam logic [1:0] KG_COLD_RESET = 2'd0;
+  localparam logic [1:0] KS_COLD_RESET = 2'd0;
+  localparam logic [3:0] N_COLD_RESET = 4'd4;
+  localparam logic [3:0] CONV_EPOCHS_RESET = 4'd3;
 
   // the offset unit follows the input lsb, so the threshold scales with DATA_W
   function automatic logic [15:0] conv_off_reset(input int data_w);
@@ -196,6 +220,12 @@ package tic_pkg;
   localparam logic [11:0] REG_STICKY_MISC = 12'h70C;
   localparam logic [11:0] REG_IRQ_EN = 12'h710;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h714;
+  localparam logic [11:0] REG_EST_CFG = 12'h060;
+  localparam logic [11:0] REG_EST_SCHED = 12'h064;
+  localparam logic [11:0] REG_EST_EPOCH = 12'h2D0;
+  localparam logic [11:0] REG_EST_USED = 12'h2D4;
+  localparam logic [11:0] REG_EST_DROP = 12'h2D8;
+  localparam logic [11:0] REG_EST_HELD = 12'h2DC;
 
   // per-channel snapshot record, eight words
   localparam int SNAP_STRIDE = 32;
@@ -206,6 +236,7 @@ package tic_pkg;
   localparam int SM_CLAMP_GAIN = 2;
   localparam int SM_CLAMP_SKEW = 3;
   localparam int SM_FREEZE = 4;
+  localparam int SM_EST_SAT = 5;
 
   // interrupt bits
   localparam int IRQ_CONVERGED = 0;

@@ -5,59 +5,65 @@ module tic_regs
     parameter int DATA_W = 12,
     parameter int DIFF_TAPS = 15
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_psel,
-    input  logic                                   i_penable,
-    input  logic                                   i_pwrite,
-    input  logic      [APB_ADDR_W-1:0]             i_paddr,
-    input  logic      [          31:0]             i_pwdata,
-    input  logic      [           3:0]             i_pstrb,
-    input  logic      [           2:0]             i_pprot,
-    output logic      [          31:0]             o_prdata,
-    output logic                                   o_pready,
-    output logic                                   o_pslverr,
-    output logic                                   o_irq,
-    output mode_e                                  o_mode,
-    output logic      [           2:0]             o_loop_en,
-    output logic      [WIN_LOG2_W-1:0]             o_win_log2,
-    output logic                                   o_apply,
-    output logic      [    NUM_CH-1:0][ OFF_W-1:0] o_fg_off,
-    output logic      [    NUM_CH-1:0][GAIN_W-1:0] o_fg_gain,
-    output logic      [    NUM_CH-1:0][SKEW_W-1:0] o_fg_skew,
-    output loop_cfg_t                              o_loop_cfg,
-    output qual_cfg_t                              o_qual_cfg,
-    input  logic      [    NUM_CH-1:0][ OFF_W-1:0] i_act_off,
-    input  logic      [    NUM_CH-1:0][GAIN_W-1:0] i_act_gain,
-    input  logic      [    NUM_CH-1:0][SKEW_W-1:0] i_act_skew,
-    input  logic      [          31:0]             i_epoch,
-    input  logic                                   i_apply_pending,
-    input  logic                                   i_result_pending,
-    input  logic      [          31:0]             i_win_count,
-    input  logic      [    NUM_CH-1:0][ ACC_W-1:0] i_snap_s1,
-    input  logic      [    NUM_CH-1:0][ ACC_W-1:0] i_snap_alt,
-    input  logic      [    NUM_CH-1:0][ ACC_W-1:0] i_snap_s2,
-    input  logic      [    NUM_CH-1:0][ ACC_W-1:0] i_snap_x,
-    input  logic      [WORD_CNT_W-1:0]             i_snap_cnt,
-    input  logic      [WORD_CNT_W-1:0]             i_snap_gated,
-    input  logic      [WIN_LOG2_W-1:0]             i_snap_win_log2,
-    input  logic                                   i_snap_sat,
-    input  logic      [    NUM_CH-1:0]             i_ovr_ch,
-    input  logic      [    NUM_CH-1:0]             i_sat_ch,
-    input  logic                                   i_acc_sat,
-    input  logic      [           2:0]             i_clamp_hit,
-    input  logic                                   i_converged,
-    input  logic                                   i_verdict_valid,
-    input  logic                                   i_eligible,
-    input  logic      [      WR_W-1:0]             i_win_reasons,
-    input  logic      [      BR_W-1:0]             i_win_blk_reasons,
-    input  logic                                   i_freeze
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_psel,
+    input  logic                                    i_penable,
+    input  logic                                    i_pwrite,
+    input  logic      [ APB_ADDR_W-1:0]             i_paddr,
+    input  logic      [           31:0]             i_pwdata,
+    input  logic      [            3:0]             i_pstrb,
+    input  logic      [            2:0]             i_pprot,
+    output logic      [           31:0]             o_prdata,
+    output logic                                    o_pready,
+    output logic                                    o_pslverr,
+    output logic                                    o_irq,
+    output mode_e                                   o_mode,
+    output logic      [            2:0]             o_loop_en,
+    output logic      [ WIN_LOG2_W-1:0]             o_win_log2,
+    output logic                                    o_apply,
+    output logic      [     NUM_CH-1:0][ OFF_W-1:0] o_fg_off,
+    output logic      [     NUM_CH-1:0][GAIN_W-1:0] o_fg_gain,
+    output logic      [     NUM_CH-1:0][SKEW_W-1:0] o_fg_skew,
+    output loop_cfg_t                               o_loop_cfg,
+    output qual_cfg_t                               o_qual_cfg,
+    output est_cfg_t                                o_est_cfg,
+    input  logic      [     NUM_CH-1:0][ OFF_W-1:0] i_act_off,
+    input  logic      [     NUM_CH-1:0][GAIN_W-1:0] i_act_gain,
+    input  logic      [     NUM_CH-1:0][SKEW_W-1:0] i_act_skew,
+    input  logic      [           31:0]             i_epoch,
+    input  logic                                    i_apply_pending,
+    input  logic                                    i_result_pending,
+    input  logic      [           31:0]             i_win_count,
+    input  logic      [     NUM_CH-1:0][ ACC_W-1:0] i_snap_s1,
+    input  logic      [     NUM_CH-1:0][ ACC_W-1:0] i_snap_alt,
+    input  logic      [     NUM_CH-1:0][ ACC_W-1:0] i_snap_s2,
+    input  logic      [     NUM_CH-1:0][ ACC_W-1:0] i_snap_x,
+    input  logic      [ WORD_CNT_W-1:0]             i_snap_cnt,
+    input  logic      [ WORD_CNT_W-1:0]             i_snap_gated,
+    input  logic      [ WIN_LOG2_W-1:0]             i_snap_win_log2,
+    input  logic                                    i_snap_sat,
+    input  logic      [     NUM_CH-1:0]             i_ovr_ch,
+    input  logic      [     NUM_CH-1:0]             i_sat_ch,
+    input  logic                                    i_acc_sat,
+    input  logic      [            2:0]             i_clamp_hit,
+    input  logic                                    i_converged,
+    input  logic                                    i_verdict_valid,
+    input  logic                                    i_eligible,
+    input  logic      [       WR_W-1:0]             i_win_reasons,
+    input  logic      [       BR_W-1:0]             i_win_blk_reasons,
+    input  logic                                    i_freeze,
+    input  logic      [EST_EPOCH_W-1:0]             i_est_epoch,
+    input  logic      [ EST_USED_W-1:0]             i_est_used,
+    input  logic      [ EST_DROP_W-1:0]             i_est_drop,
+    input  logic      [   NUM_CH/2-1:0]             i_est_held,
+    input  logic                                    i_est_sat
 );
 
   localparam int CH_W = $clog2(NUM_CH);
   localparam int IDX_W = 4;
   localparam int SNAP_WORD_W = 3;
-  localparam int SM_W = 5;
+  localparam int SM_W = 6;
   localparam int SNAP_LSB = $clog2(SNAP_STRIDE);
 
   typedef enum logic [5:0] {
@@ -96,7 +102,13 @@ module tic_regs
     SEL_STICKY_OSAT,
     SEL_STICKY_MISC,
     SEL_IRQ_EN,
-    SEL_IRQ_STATUS
+    SEL_IRQ_STATUS,
+    SEL_EST_CFG,
+    SEL_EST_SCHED,
+    SEL_EST_EPOCH,
+    SEL_EST_USED,
+    SEL_EST_DROP,
+    SEL_EST_HELD
   } reg_sel_e;
 
   // snapshot record word order
@@ -128,6 +140,8 @@ module tic_regs
   loop_cfg_t                               loop_cfg_nxt;
   qual_cfg_t                               qual_cfg_r;
   qual_cfg_t                               qual_cfg_nxt;
+  est_cfg_t                                est_cfg_r;
+  est_cfg_t                                est_cfg_nxt;
   logic      [     NUM_CH-1:0][ OFF_W-1:0] fg_off_r;
   logic      [     NUM_CH-1:0][ OFF_W-1:0] fg_off_nxt;
   logic      [     NUM_CH-1:0][GAIN_W-1:0] fg_gain_r;
@@ -191,6 +205,8 @@ module tic_regs
   logic      [           31:0]             ctrl_word;
   logic      [           31:0]             step_word;
   logic      [           31:0]             status_word;
+  logic      [           31:0]             est_cfg_word;
+  logic      [           31:0]             est_sched_word;
   logic      [      ACC_W-1:0]             snap_sum;
 
   // events
@@ -240,6 +256,12 @@ module tic_regs
       REG_STICKY_MISC: sel = SEL_STICKY_MISC;
       REG_IRQ_EN:      sel = SEL_IRQ_EN;
       REG_IRQ_STATUS:  sel = SEL_IRQ_STATUS;
+      REG_EST_CFG:     sel = SEL_EST_CFG;
+      REG_EST_SCHED:   sel = SEL_EST_SCHED;
+      REG_EST_EPOCH:   sel = SEL_EST_EPOCH;
+      REG_EST_USED:    sel = SEL_EST_USED;
+      REG_EST_DROP:    sel = SEL_EST_DROP;
+      REG_EST_HELD:    sel = SEL_EST_HELD;
       default: begin
         if (aligned && ch_ok) begin
           if (array_base == REG_FG_OFF) sel = SEL_FG_OFF;
@@ -258,7 +280,8 @@ module tic_regs
     sel_ro = 1'b0;
     unique case (sel)
       SEL_ID, SEL_VERSION, SEL_CONFIG, SEL_ACT_OFF, SEL_ACT_GAIN, SEL_ACT_SKEW, SEL_EPOCH,
-      SEL_WIN_COUNT, SEL_SNAP, SEL_SNAP_CNT, SEL_SNAP_INFO, SEL_SNAP_GATED, SEL_STATUS:
+      SEL_WIN_COUNT, SEL_SNAP, SEL_SNAP_CNT, SEL_SNAP_INFO, SEL_SNAP_GATED, SEL_STATUS,
+      SEL_EST_EPOCH, SEL_EST_USED, SEL_EST_DROP, SEL_EST_HELD:
       sel_ro = 1'b1;
       default: sel_ro = 1'b0;
     endcase
@@ -268,6 +291,26 @@ module tic_regs
   assign ctrl_word = {25'b0, loop_en_r, 2'b0, mode_r};
   assign step_word = {
     3'b0, loop_cfg_r.kl, 4'b0, loop_cfg_r.ks, 4'b0, loop_cfg_r.kg, 4'b0, loop_cfg_r.ko
+  };
+  assign est_cfg_word = {
+    3'b0,
+    est_cfg_r.hold_log2,
+    3'b0,
+    est_cfg_r.floor_log2,
+    4'b0,
+    est_cfg_r.est_cold_log2,
+    4'b0,
+    est_cfg_r.est_log2
+  };
+  assign est_sched_word = {
+    4'b0,
+    est_cfg_r.conv_epochs,
+    4'b0,
+    est_cfg_r.n_cold,
+    6'b0,
+    est_cfg_r.ks_cold,
+    6'b0,
+    est_cfg_r.kg_cold
   };
   assign status_word = {
     10'b0,
@@ -315,6 +358,8 @@ module tic_regs
       SEL_FG_GAIN:    old_word = 32'(fg_gain_r[ch]);
       SEL_FG_SKEW:    old_word = 32'(fg_skew_r[ch]);
       SEL_IRQ_EN:     old_word = 32'(irq_en_r);
+      SEL_EST_CFG:    old_word = est_cfg_word;
+      SEL_EST_SCHED:  old_word = est_sched_word;
       default:        old_word = '0;
     endcase
   end
@@ -340,6 +385,10 @@ module tic_regs
       SEL_STICKY_OSAT: rd_word = 32'(sticky_osat_r);
       SEL_STICKY_MISC: rd_word = 32'(sticky_misc_r);
       SEL_IRQ_STATUS:  rd_word = 32'(irq_status_r);
+      SEL_EST_EPOCH:   rd_word = 32'(i_est_epoch);
+      SEL_EST_USED:    rd_word = 32'(i_est_used);
+      SEL_EST_DROP:    rd_word = 32'(i_est_drop);
+      SEL_EST_HELD:    rd_word = 32'(i_est_held);
       default:         rd_word = old_word;
     endcase
   end
@@ -358,6 +407,7 @@ module tic_regs
       sel_legal = new_word[WIN_LOG2_W-1:0] >= WIN_LOG2_W'(WIN_LOG2_MIN)
           && new_word[WIN_LOG2_W-1:0] <= WIN_LOG2_W'(WIN_LOG2_MAX);
       SEL_CONV_WIN: sel_legal = new_word[7:0] != 8'd0;
+      SEL_EST_SCHED: sel_legal = new_word[27:24] != 4'd0;
       SEL_FG_OFF: sel_legal = in_clamp(32'($signed(new_word[OFF_W-1:0])), OFF_CLAMP);
       SEL_FG_GAIN: sel_legal = in_clamp(32'($signed(new_word[GAIN_W-1:0])), GAIN_CLAMP);
       SEL_FG_SKEW: sel_legal = in_clamp(32'($signed(new_word[SKEW_W-1:0])), SKEW_CLAMP);
@@ -413,6 +463,7 @@ module tic_regs
     win_log2_nxt = win_log2_r;
     loop_cfg_nxt = loop_cfg_r;
     qual_cfg_nxt = qual_cfg_r;
+    est_cfg_nxt  = est_cfg_r;
     fg_off_nxt   = fg_off_r;
     fg_gain_nxt  = fg_gain_r;
     fg_skew_nxt  = fg_skew_r;
@@ -444,6 +495,18 @@ module tic_regs
         SEL_FG_GAIN:    fg_gain_nxt[ch] = new_word[GAIN_W-1:0];
         SEL_FG_SKEW:    fg_skew_nxt[ch] = new_word[SKEW_W-1:0];
         SEL_IRQ_EN:     irq_en_nxt = new_word[IRQ_W-1:0];
+        SEL_EST_CFG: begin
+          est_cfg_nxt.est_log2      = new_word[3:0];
+          est_cfg_nxt.est_cold_log2 = new_word[11:8];
+          est_cfg_nxt.floor_log2    = new_word[20:16];
+          est_cfg_nxt.hold_log2     = new_word[28:24];
+        end
+        SEL_EST_SCHED: begin
+          est_cfg_nxt.kg_cold     = new_word[1:0];
+          est_cfg_nxt.ks_cold     = new_word[9:8];
+          est_cfg_nxt.n_cold      = new_word[19:16];
+          est_cfg_nxt.conv_epochs = new_word[27:24];
+        end
         default:        ;
       endcase
     end
@@ -472,6 +535,16 @@ module tic_regs
           gate_max: GATE_MAX_RESET,
           min_fill: MIN_FILL_RESET
       };
+      est_cfg_r <= '{
+          est_log2: EST_LOG2_RESET,
+          est_cold_log2: EST_COLD_LOG2_RESET,
+          floor_log2: FLOOR_LOG2_RESET,
+          hold_log2: HOLD_LOG2_RESET,
+          kg_cold: KG_COLD_RESET,
+          ks_cold: KS_COLD_RESET,
+          n_cold: N_COLD_RESET,
+          conv_epochs: CONV_EPOCHS_RESET
+      };
       fg_off_r <= '0;
       fg_gain_r <= '0;
       fg_skew_r <= '0;
@@ -482,6 +555,7 @@ module tic_regs
       win_log2_r <= win_log2_nxt;
       loop_cfg_r <= loop_cfg_nxt;
       qual_cfg_r <= qual_cfg_nxt;
+      est_cfg_r <= est_cfg_nxt;
       fg_off_r <= fg_off_nxt;
       fg_gain_r <= fg_gain_nxt;
       fg_skew_r <= fg_skew_nxt;
@@ -498,9 +572,10 @@ module tic_regs
   assign misc_set[SM_CLAMP_GAIN] = i_clamp_hit[EN_GAIN];
   assign misc_set[SM_CLAMP_SKEW] = i_clamp_hit[EN_SKEW];
   assign misc_set[SM_FREEZE] = i_freeze;
+  assign misc_set[SM_EST_SAT] = i_est_sat;
 
   assign irq_set[IRQ_CONVERGED] = i_converged & ~converged_r;
-  assign irq_set[IRQ_SATURATION] = (|i_ovr_ch) | (|i_sat_ch) | i_acc_sat;
+  assign irq_set[IRQ_SATURATION] = (|i_ovr_ch) | (|i_sat_ch) | i_acc_sat | i_est_sat;
   assign irq_set[IRQ_FREEZE] = i_freeze;
 
   // a write-one-to-clear loses against an event on the same bit
@@ -560,6 +635,7 @@ module tic_regs
   assign o_win_log2 = win_log2_r;
   assign o_loop_cfg = loop_cfg_r;
   assign o_qual_cfg = qual_cfg_r;
+  assign o_est_cfg = est_cfg_r;
   assign o_fg_off = fg_off_r;
   assign o_fg_gain = fg_gain_r;
   assign o_fg_skew = fg_skew_r;
@@ -569,14 +645,23 @@ module tic_regs
   assign unused = ^{i_pprot, set_mask, new_word};
 
 `ifndef SYNTHESIS
-  localparam int CFG_W = $bits(loop_cfg_t) + $bits(qual_cfg_t);
+  localparam int CFG_W = $bits(loop_cfg_t) + $bits(qual_cfg_t) + $bits(est_cfg_t);
   localparam int FG_W = NUM_CH * (OFF_W + GAIN_W + SKEW_W);
   localparam int HELD_W = $bits(mode_e) + 3 + WIN_LOG2_W + CFG_W + FG_W + IRQ_W;
 
   logic [HELD_W-1:0] held;
 
   assign held = {
-    mode_r, loop_en_r, win_log2_r, loop_cfg_r, qual_cfg_r, fg_off_r, fg_gain_r, fg_skew_r, irq_en_r
+    mode_r,
+    loop_en_r,
+    win_log2_r,
+    loop_cfg_r,
+    qual_cfg_r,
+    est_cfg_r,
+    fg_off_r,
+    fg_gain_r,
+    fg_skew_r,
+    irq_en_r
   };
 
   // apb response
@@ -620,6 +705,8 @@ module tic_regs
       win_log2_r >= WIN_LOG2_W'(WIN_LOG2_MIN) && win_log2_r <= WIN_LOG2_W'(WIN_LOG2_MAX));
   a_conv_windows_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) loop_cfg_r.conv_windows != '0);
+  a_conv_epochs_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) est_cfg_r.conv_epochs != '0);
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_fg_legal
     a_fg_off_legal :
@@ -642,6 +729,9 @@ module tic_regs
   a_irq_event_sets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       irq_set[IRQ_SATURATION] |=> irq_status_r[IRQ_SATURATION]);
+  a_est_sat_sets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_est_sat |=> irq_status_r[IRQ_SATURATION] && sticky_misc_r[SM_EST_SAT]);
   a_freeze_sets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_freeze |=> irq_status_r[IRQ_FREEZE] && sticky_misc_r[SM_FREEZE]);

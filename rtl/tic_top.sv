@@ -120,6 +120,14 @@ module tic_top
   logic                                           converged;
   logic      [             2:0]                   clamp_hit;
 
+  // spectral estimator
+  est_cfg_t                                       est_cfg;
+  logic      [ EST_EPOCH_W-1:0]                   est_epoch;
+  logic      [  EST_USED_W-1:0]                   est_used;
+  logic      [  EST_DROP_W-1:0]                   est_drop;
+  logic      [    NUM_CH/2-1:0]                   est_held;
+  logic                                           est_sat;
+
   tic_coef #(
       .NUM_CH(NUM_CH)
   ) u_coef (
@@ -322,6 +330,7 @@ module tic_top
       .o_fg_skew        (fg_skew),
       .o_loop_cfg       (loop_cfg),
       .o_qual_cfg       (qual_cfg),
+      .o_est_cfg        (est_cfg),
       .i_act_off        (act_off),
       .i_act_gain       (act_gain),
       .i_act_skew       (act_skew),
@@ -346,8 +355,24 @@ module tic_top
       .i_eligible       (eligible),
       .i_win_reasons    (win_reasons),
       .i_win_blk_reasons(win_blk_reasons),
-      .i_freeze         (freeze)
+      .i_freeze         (freeze),
+      .i_est_epoch      (est_epoch),
+      .i_est_used       (est_used),
+      .i_est_drop       (est_drop),
+      .i_est_held       (est_held),
+      .i_est_sat        (est_sat)
   );
+
+  // the spectral path is not yet in tic_stats and tic_loop, so its readback is held at the
+  // reset value and its settings are left unread
+  assign est_epoch = '0;
+  assign est_used  = '0;
+  assign est_drop  = '0;
+  assign est_held  = '0;
+  assign est_sat   = 1'b0;
+
+  logic unused_est_cfg;
+  assign unused_est_cfg = ^est_cfg;
 
   // latency token
 `ifndef SYNTHESIS

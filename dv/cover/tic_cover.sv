@@ -244,7 +244,7 @@ module tic_cover_regs
     input logic [      15:0] i_set_mask,
     input logic [NUM_CH-1:0] i_ovr_ch,
     input logic [NUM_CH-1:0] i_sat_ch,
-    input logic [       4:0] i_misc_set,
+    input logic [       5:0] i_misc_set,
     input logic [ IRQ_W-1:0] i_irq_set,
     input logic [ IRQ_W-1:0] i_irq_status
 );

@@ -19,7 +19,8 @@ const RegSpec kRwRegs[] = {
     {TIC_REG_CONV_OFF, 0xFFFFu},     {TIC_REG_CONV_GAIN, 0xFFFFu}, {TIC_REG_CONV_SKEW, 0xFFFFu},
     {TIC_REG_CONV_WIN, 0xFFu},       {TIC_REG_POW_MIN, 0xFFFFFFu}, {TIC_REG_TONE_TH, 0xFFFFu},
     {TIC_REG_RHO_DC_TH, 0xFFFFu},    {TIC_REG_RHO_NYQ_TH, 0xFFFFu}, {TIC_REG_GATE_MAX, 0xFFu},
-    {TIC_REG_MIN_FILL, 0xFFu},       {TIC_REG_IRQ_EN, 0x7u},
+    {TIC_REG_MIN_FILL, 0xFFu},       {TIC_REG_IRQ_EN, 0x7u},       {TIC_REG_EST_CFG, 0x1F1F0F0Fu},
+    {TIC_REG_EST_SCHED, 0x0F0F0303u},
 };
 
 std::vector<uint32_t> mapped_addresses(const Tb& tb) {
@@ -32,7 +33,9 @@ std::vector<uint32_t> mapped_addresses(const Tb& tb) {
                              TIC_REG_WIN_COUNT,   TIC_REG_SNAP_CNT,    TIC_REG_SNAP_INFO,
                              TIC_REG_SNAP_GATED,  TIC_REG_STATUS,      TIC_REG_STICKY_OVR,
                              TIC_REG_STICKY_OSAT, TIC_REG_STICKY_MISC, TIC_REG_IRQ_EN,
-                             TIC_REG_IRQ_STATUS};
+                             TIC_REG_IRQ_STATUS,  TIC_REG_EST_CFG,     TIC_REG_EST_SCHED,
+                             TIC_REG_EST_EPOCH,   TIC_REG_EST_USED,    TIC_REG_EST_DROP,
+                             TIC_REG_EST_HELD};
   for (int c = 0; c < tb.num_ch(); ++c) {
     for (uint32_t r : {TIC_REG_FG_OFF(c), TIC_REG_FG_GAIN(c), TIC_REG_FG_SKEW(c),
                        TIC_REG_ACT_OFF(c), TIC_REG_ACT_GAIN(c), TIC_REG_ACT_SKEW(c)})
@@ -140,6 +143,17 @@ TIC_TEST(regs_reset_values, TIC_ALL) {
   TIC_CHECK(TIC_CONV_OFF_RESET(tb.data_w()) == conv_off, "header CONV_OFF reset %u, expected %u",
             TIC_CONV_OFF_RESET(tb.data_w()), conv_off);
 
+  // estimator settings as the register map lists them
+  const uint32_t est_cfg = TIC_EST_CFG_EST_LOG2(7) | TIC_EST_CFG_EST_COLD_LOG2(5) |
+                           TIC_EST_CFG_FLOOR_LOG2(16) | TIC_EST_CFG_HOLD_LOG2(6);
+  const uint32_t est_sched = TIC_EST_SCHED_KG_COLD(0) | TIC_EST_SCHED_KS_COLD(0) |
+                             TIC_EST_SCHED_N_COLD(4) | TIC_EST_SCHED_CONV_EPOCHS(3);
+  TIC_CHECK(m.reset_value(TIC_REG_EST_CFG) == est_cfg, "model EST_CFG reset 0x%08x, expected 0x%08x",
+            m.reset_value(TIC_REG_EST_CFG), est_cfg);
+  TIC_CHECK(m.reset_value(TIC_REG_EST_SCHED) == est_sched,
+            "model EST_SCHED reset 0x%08x, expected 0x%08x", m.reset_value(TIC_REG_EST_SCHED),
+            est_sched);
+
   // every register before the first window ends
   for (uint32_t a : mapped_addresses(tb)) {
     const uint32_t r = reg_read(tb, a);
@@ -176,6 +190,8 @@ TIC_TEST(regs_rw_fields, TIC_ALL) {
       if (r.addr == TIC_REG_CTRL && (v & 3u) == 3u) v &= ~1u;
       if (r.addr == TIC_REG_WINDOW) v = (v & ~0x1Fu) | static_cast<uint32_t>(tb.rand_int(12, 24));
       if (r.addr == TIC_REG_CONV_WIN && (v & 0xFFu) == 0) v |= 1u;
+      if (r.addr == TIC_REG_EST_SCHED && TIC_EST_SCHED_CONV_EPOCHS(v >> 24) == 0)
+        v |= TIC_EST_SCHED_CONV_EPOCHS(1);
       // keep the mode out of tracking so nothing but writes changes state
       if (r.addr == TIC_REG_CTRL && (v & 3u) == 2u) v &= ~3u;
       expect_accepted(tb, r.addr, v, 0xF, v & r.mask, "rw field");
@@ -211,6 +227,8 @@ TIC_TEST(regs_illegal_writes, TIC_ALL) {
     expect_refused(tb, TIC_REG_WINDOW, w, 0xF, "WIN_LOG2 outside 12 to 24");
   expect_refused(tb, TIC_REG_CONV_WIN, 0, 0xF, "CONV_WIN 0");
   expect_refused(tb, TIC_REG_CONV_WIN, 0xFFFFFF00u, 0xF, "CONV_WIN 0 with upper bits");
+  expect_refused(tb, TIC_REG_EST_SCHED, 0, 0xF, "CONV_EPOCHS 0");
+  expect_refused(tb, TIC_REG_EST_SCHED, 0xF0FFFFFFu, 0xF, "CONV_EPOCHS 0 with the other fields");
   for (int c : {0, last}) {
     expect_refused(tb, TIC_REG_FG_OFF(c), TIC_OFF_CLAMP + 1, 0xF, "FG_OFF +4097");
     expect_refused(tb, TIC_REG_FG_OFF(c), uint32_t(-TIC_OFF_CLAMP - 1), 0xF, "FG_OFF -4097");
@@ -239,6 +257,9 @@ TIC_TEST(regs_illegal_writes, TIC_ALL) {
   expect_accepted(tb, TIC_REG_WINDOW, 24, 0xF, 24, "WIN_LOG2 24");
   expect_accepted(tb, TIC_REG_WINDOW, 12, 0xF, 12, "WIN_LOG2 12");
   expect_accepted(tb, TIC_REG_CONV_WIN, 1, 0xF, 1, "CONV_WIN 1");
+  expect_accepted(tb, TIC_REG_EST_SCHED, TIC_EST_SCHED_CONV_EPOCHS(1), 0xF,
+                  TIC_EST_SCHED_CONV_EPOCHS(1), "CONV_EPOCHS 1");
+  expect_accepted(tb, TIC_REG_EST_SCHED, 0xFFFFFFFFu, 0xF, 0x0F0F0303u, "EST_SCHED all ones");
   expect_accepted(tb, TIC_REG_CTRL, TIC_MODE_FROZEN, 0xF, TIC_MODE_FROZEN, "CTRL frozen, no enables");
   expect_accepted(tb, TIC_REG_CTRL, kAllEnables, 0xF, kAllEnables, "CTRL bypass");
 
@@ -297,6 +318,10 @@ TIC_TEST(regs_pstrb, TIC_ALL) {
   expect_refused(tb, TIC_REG_CTRL, 0x00000073u, 0x1, "CTRL mode 3 in byte 0");
   expect_accepted(tb, TIC_REG_WINDOW, 0x00000000u, 0xE, 12, "WINDOW byte 0 not strobed");
   expect_refused(tb, TIC_REG_WINDOW, 0x00000000u, 0x1, "WINDOW merged to 0");
+  expect_accepted(tb, TIC_REG_EST_SCHED, 0x00000000u, 0x7, 0x03000000u,
+                  "EST_SCHED byte 3 not strobed");
+  expect_refused(tb, TIC_REG_EST_SCHED, 0x00000000u, 0x8, "EST_SCHED merged to CONV_EPOCHS 0");
+  expect_accepted(tb, TIC_REG_EST_CFG, 0xFFFFFFFFu, 0x4, 0x061F0507u, "EST_CFG byte 2");
 
   // w1s and w1c only on strobed bytes
   expect_accepted(tb, TIC_REG_APPLY, 0xFFFFFFFFu, 0xE, 0, "APPLY without byte 0");
