@@ -527,8 +527,8 @@ W1S write one to set.
      - [15:0]
      - RO
      - 0
-     - used blocks counted in the current estimator epoch (in the first epoch,
-       the blocks added to ``P``)
+     - blocks folded into the current estimator epoch (in the first epoch, the
+       blocks added to ``P``)
    * - 0x2D8
      - EST_DROP
      - [31:0]

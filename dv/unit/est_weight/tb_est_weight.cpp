@@ -80,11 +80,13 @@ class Bench : public UnitBench<Vtic_est_weight> {
   }
 
   // q of bins 1 .. 255 in random order, one or more idle cycles apart
+  // a tail of -1 leaves the cycle after the last q to the caller
   void run_pass(const Pass& pass, int tail_idle) {
     std::vector<int> order(kBins - 1);
     std::iota(order.begin(), order.end(), 1);
     std::shuffle(order.begin(), order.end(), rng_);
     for (int f : order) {
+      const bool last = f == order.back();
       dut_->i_q_valid = 1;
       dut_->i_q_idx = f;
       dut_->i_q = sp::power(pass.y, f);
@@ -92,7 +94,7 @@ class Bench : public UnitBench<Vtic_est_weight> {
       dut_->i_p_add = pass.add[f];
       clock();
       idle_inputs();
-      const int gap = chance(50) ? 1 : uniform(2, 5);
+      const int gap = (last && tail_idle < 0) ? 0 : chance(50) ? 1 : uniform(2, 5);
       for (int i = 0; i < gap; ++i) clock();
     }
     for (int i = 0; i < tail_idle; ++i) clock();
@@ -269,7 +271,7 @@ bool forms_in_row(Bench& tb) {
     const int passes = tb.uniform(0, 2);
     for (int i = 0; i < passes; ++i) {
       Pass pass = tb.random_pass(tb.uniform(0, 10), tb.uniform(1, kYMax));
-      tb.run_pass(pass, i + 1 == passes ? tb.uniform(0, 2) : 3);
+      tb.run_pass(pass, i + 1 == passes ? tb.uniform(-1, 2) : 3);
     }
     tb.form(tb.uniform(0, 6));
     if (tb.chance(50)) tb.idle(tb.uniform(1, 20));
