@@ -16,3 +16,4 @@ rtl/tic_est_fft_cap.sv
 rtl/tic_est_fft_win.sv
 rtl/tic_est_fft_bfly.sv
 rtl/tic_est_fft.sv
+rtl/tic_est_weight.sv

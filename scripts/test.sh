@@ -16,6 +16,7 @@ suites=(
   "model-spectral|make -C dv/model-check test"
   "unit-est-fft|make -C dv/unit/est_fft test"
   "est-fft-elab|make -C dv/unit/est_fft elab"
+  "unit-est-weight|make -C dv/unit/est_weight test"
   "coef-check|$python scripts/gen_diff_coef.py --check"
   "est-tables-check|$python scripts/gen_est_tables.py --check"
 )
