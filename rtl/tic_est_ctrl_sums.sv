@@ -77,6 +77,13 @@ module tic_est_ctrl_sums
       end
 
       assign held[m*SUMS+s] = BLK_SUM_W'(hold_r);
+
+`ifndef SYNTHESIS
+      // the block sum fits its own width
+      a_hold_fits :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_hold |-> i_blk_sum[m][s] == BLK_SUM_W'($signed(i_blk_sum[m][s][HOLD_W[s]-1:0])));
+`endif
     end
   end
 
@@ -205,7 +212,6 @@ module tic_est_ctrl_sums
 
 `ifndef SYNTHESIS
   logic [N-1:0][EST_SUM_W-1:0] epoch_packed;
-  logic                        held_in_range;
   logic [       EST_SUM_W-1:0] rd_expect;
 
   always_comb begin
@@ -218,17 +224,7 @@ module tic_est_ctrl_sums
         rd_expect = epoch_r[i];
       end
     end
-    held_in_range = 1'b1;
-    for (int m = 0; m < MODES; m++) begin
-      for (int s = 0; s < SUMS; s++) begin
-        held_in_range &= (blk_t'(i_blk_sum[m][s]) >>> (HOLD_W[s] - 1)) == '0
-                      || (blk_t'(i_blk_sum[m][s]) >>> (HOLD_W[s] - 1)) == '1;
-      end
-    end
   end
-
-  a_held_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> held_in_range);
 
   a_exp_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> int'(i_blk_exp) <= EXP_MAX);
