@@ -440,6 +440,118 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
      - normalisation, hold test, mode estimates, inverse mode DFT
      - none
 
+``tic_est_ctrl`` ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_wstart``
+     - in
+     - 1
+     - the word on ``i_s`` is the first word of a window
+   * - ``i_s``
+     - in
+     - 16 x 13
+     - ``s`` of lane ``l`` at bits ``13 l + 12 .. 13 l``, one word slot per cycle
+   * - ``i_accept``, ``i_bypass``, ``i_ovr``
+     - in
+     - 1 each
+     - the word is accepted by the word gate of the statistics, carries the
+       bypass flag, is valid with an overrange flag
+   * - ``i_restart``
+     - in
+     - 1
+     - with ``i_wstart``: the swap of this window took a loop result with a
+       gain or skew update, or an override
+   * - ``i_blk_verdict_valid``, ``i_blk_pass``
+     - in
+     - 1 each
+     - qualifier block verdicts in block order, as ``tic_stats`` receives them
+   * - ``i_verdict_valid``, ``i_eligible``
+     - in
+     - 1 each
+     - window verdict and its eligibility
+   * - ``i_est_log2``, ``i_est_cold_log2``
+     - in
+     - 4 each
+     - EST_LOG2 and EST_COLD_LOG2, used in the verdict cycle
+   * - ``i_cold``
+     - in
+     - 1
+     - the step schedule of ``tic_loop`` is in its cold phase
+   * - ``o_cap_we``, ``o_cap_addr``, ``o_cap_data``
+     - out
+     - 1, 5, 16 x 13
+     - capture writes to ``tic_est_fft``, one cycle after the word on ``i_s``
+   * - ``o_fft_start``
+     - out
+     - 1
+     - ``i_start`` of ``tic_est_fft``, the cycle after the write of word 31
+   * - ``i_fft_busy``
+     - in
+     - 1
+     - ``o_busy`` of ``tic_est_fft``
+   * - ``o_xspec_wr_buf``, ``o_xspec_start``
+     - out
+     - 1 each
+     - ``i_wr_buf`` and ``i_start`` of ``tic_est_xspec``. The buffer select
+       follows the period of the slot counter, and the pass of a block
+       starts with the first word of the next period
+   * - ``i_xspec_busy``, ``i_xspec_done``
+     - in
+     - 1 each
+     - ``o_busy`` and ``o_done`` of ``tic_est_xspec``
+   * - ``i_xspec_sum``
+     - in
+     - ``M/2`` x 7 x 56
+     - ``o_sum`` of ``tic_est_xspec``, sign-extended, sum ``j`` of mode ``k``
+       at bits ``56 (7 (k - 1) + j)`` upwards in the order ``bUre``, ``bUim``,
+       ``bVre``, ``bVim``, ``bS0``, ``bS1``, ``bS2``. Taken at ``i_xspec_done``
+   * - ``i_xspec_exp``
+     - in
+     - 5
+     - ``o_exp`` of ``tic_est_xspec``, taken at ``i_xspec_done``
+   * - ``o_p_add``
+     - out
+     - 1
+     - ``i_p_add`` of ``tic_est_weight``, constant through a pass
+   * - ``o_form``, ``i_forming``
+     - out, in
+     - 1 each
+     - ``i_form`` and ``o_forming`` of ``tic_est_weight``. ``o_form`` is one
+       cycle, raised once no pass runs after an epoch end
+   * - ``i_rd_en``, ``i_rd_mode``, ``i_rd_sel``
+     - in
+     - 1, ``log2(M/2)``, 3
+     - read of the epoch sum ``i_rd_sel`` (0 to 6 in the order of
+       ``i_xspec_sum``) of mode ``i_rd_mode + 1``
+   * - ``o_rd_data``
+     - out
+     - 64
+     - the sum read in the previous cycle, held until the next read. A read is
+       never refused or delayed
+   * - ``o_epoch_end``
+     - out
+     - 1
+     - in the verdict cycle: the verdict ends an epoch after the first, so the
+       run solves from the epoch sums
+   * - ``o_epoch_count``, ``o_used``, ``o_drop``
+     - out
+     - 16, 16, 32
+     - EST_EPOCH, EST_USED and EST_DROP
+   * - ``o_sat``
+     - out
+     - 1
+     - a fold saturated, one cycle per saturated sum, for STICKY.EST_SAT
+
+``EST_USED`` counts the blocks added to ``P`` during the first epoch and the
+folded blocks of the current epoch after it. ``o_epoch_end`` is low at the
+end of the first epoch, which gives no update.
+
 ``tic_est_fft`` ports:
 
 .. list-table::

@@ -15,44 +15,44 @@ module tic_est_ctrl
     localparam int EST_CNT_W      = 16,
     localparam int DROP_W         = 32
 ) (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_wstart,
-    input  logic [     LANES-1:0][     S_W-1:0]            i_s,
-    input  logic                                            i_accept,
-    input  logic                                            i_bypass,
-    input  logic                                            i_ovr,
-    input  logic                                            i_restart,
-    input  logic                                            i_blk_verdict_valid,
-    input  logic                                            i_blk_pass,
-    input  logic                                            i_verdict_valid,
-    input  logic                                            i_eligible,
-    input  logic [EST_LOG2_W-1:0]                           i_est_log2,
-    input  logic [EST_LOG2_W-1:0]                           i_est_cold_log2,
-    input  logic                                            i_cold,
-    output logic                                            o_cap_we,
-    output logic [CAP_ADDR_W-1:0]                           o_cap_addr,
-    output logic [     LANES-1:0][     S_W-1:0]            o_cap_data,
-    output logic                                            o_fft_start,
-    input  logic                                            i_fft_busy,
-    output logic                                            o_xspec_wr_buf,
-    output logic                                            o_xspec_start,
-    input  logic                                            i_xspec_busy,
-    input  logic                                            i_xspec_done,
-    input  logic [     MODES-1:0][    SUMS-1:0][BLK_SUM_W-1:0] i_xspec_sum,
-    input  logic [     EXP_W-1:0]                           i_xspec_exp,
-    output logic                                            o_p_add,
-    output logic                                            o_form,
-    input  logic                                            i_forming,
-    input  logic                                            i_rd_en,
-    input  logic [    MODE_W-1:0]                           i_rd_mode,
-    input  logic [     SEL_W-1:0]                           i_rd_sel,
-    output logic [ EST_SUM_W-1:0]                           o_rd_data,
-    output logic                                            o_epoch_end,
-    output logic [ EST_CNT_W-1:0]                           o_epoch_count,
-    output logic [ EST_CNT_W-1:0]                           o_used,
-    output logic [    DROP_W-1:0]                           o_drop,
-    output logic                                            o_sat
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_wstart,
+    input  logic [     LANES-1:0][ S_W-1:0]                i_s,
+    input  logic                                           i_accept,
+    input  logic                                           i_bypass,
+    input  logic                                           i_ovr,
+    input  logic                                           i_restart,
+    input  logic                                           i_blk_verdict_valid,
+    input  logic                                           i_blk_pass,
+    input  logic                                           i_verdict_valid,
+    input  logic                                           i_eligible,
+    input  logic [EST_LOG2_W-1:0]                          i_est_log2,
+    input  logic [EST_LOG2_W-1:0]                          i_est_cold_log2,
+    input  logic                                           i_cold,
+    output logic                                           o_cap_we,
+    output logic [CAP_ADDR_W-1:0]                          o_cap_addr,
+    output logic [     LANES-1:0][ S_W-1:0]                o_cap_data,
+    output logic                                           o_fft_start,
+    input  logic                                           i_fft_busy,
+    output logic                                           o_xspec_wr_buf,
+    output logic                                           o_xspec_start,
+    input  logic                                           i_xspec_busy,
+    input  logic                                           i_xspec_done,
+    input  logic [     MODES-1:0][SUMS-1:0][BLK_SUM_W-1:0] i_xspec_sum,
+    input  logic [     EXP_W-1:0]                          i_xspec_exp,
+    output logic                                           o_p_add,
+    output logic                                           o_form,
+    input  logic                                           i_forming,
+    input  logic                                           i_rd_en,
+    input  logic [    MODE_W-1:0]                          i_rd_mode,
+    input  logic [     SEL_W-1:0]                          i_rd_sel,
+    output logic [ EST_SUM_W-1:0]                          o_rd_data,
+    output logic                                           o_epoch_end,
+    output logic [ EST_CNT_W-1:0]                          o_epoch_count,
+    output logic [ EST_CNT_W-1:0]                          o_used,
+    output logic [    DROP_W-1:0]                          o_drop,
+    output logic                                           o_sat
 );
 
   localparam int CH_W = $clog2(NUM_CH);
@@ -78,12 +78,12 @@ module tic_est_ctrl
   typedef logic [PERIOD_W-1:0] period_t;
 
   // slot counter from the first window start after reset
-  logic                 started_r;
-  logic                 live;
-  logic [ SLOT_W-1:0]   slot_r;
-  logic [ SLOT_W-1:0]   slot;
-  logic [COUNT_W-1:0]   count;
-  period_t              period;
+  logic                  started_r;
+  logic                  live;
+  logic    [ SLOT_W-1:0] slot_r;
+  logic    [ SLOT_W-1:0] slot;
+  logic    [COUNT_W-1:0] count;
+  period_t               period;
 
   assign live   = started_r | i_wstart;
   assign slot   = started_r ? slot_r + 1'b1 : '0;
@@ -388,7 +388,7 @@ module tic_est_ctrl
 `ifndef SYNTHESIS
   // gain and skew set, counted at every restart, and the set of each block's capture
   int      set_r;
-  int      ent_set_r [ENTRIES];
+  int      ent_set_r  [ENTRIES];
   period_t held_ent_r;
 
   always_ff @(posedge i_clk) begin

@@ -10,22 +10,22 @@ module tic_est_ctrl_sums
     localparam int EXP_W     = 5,
     localparam int EST_SUM_W = 64
 ) (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_hold,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_hold,
     input  logic [    MODES-1:0][SUMS-1:0][BLK_SUM_W-1:0] i_blk_sum,
-    input  logic [    EXP_W-1:0]                            i_blk_exp,
-    input  logic                                            i_fold,
-    input  logic                                            i_verdict,
-    input  logic                                            i_eligible,
-    input  logic                                            i_epoch_clear,
-    input  logic                                            i_restart,
-    input  logic                                            i_rd_en,
-    input  logic [   MODE_W-1:0]                            i_rd_mode,
-    input  logic [    SEL_W-1:0]                            i_rd_sel,
-    output logic [EST_SUM_W-1:0]                            o_rd_data,
-    output logic                                            o_fold_busy,
-    output logic                                            o_sat
+    input  logic [    EXP_W-1:0]                          i_blk_exp,
+    input  logic                                          i_fold,
+    input  logic                                          i_verdict,
+    input  logic                                          i_eligible,
+    input  logic                                          i_epoch_clear,
+    input  logic                                          i_restart,
+    input  logic                                          i_rd_en,
+    input  logic [   MODE_W-1:0]                          i_rd_mode,
+    input  logic [    SEL_W-1:0]                          i_rd_sel,
+    output logic [EST_SUM_W-1:0]                          o_rd_data,
+    output logic                                          o_fold_busy,
+    output logic                                          o_sat
 );
 
   localparam int N = MODES * SUMS;
@@ -63,7 +63,7 @@ module tic_est_ctrl_sums
   endfunction
 
   // held block, from the pass that just ended until the next one ends
-  blk_t                 held      [N];
+  blk_t               held    [N];
   logic [SHIFT_W-1:0] shift_r;
 
   for (genvar m = 0; m < MODES; m++) begin : g_mode
@@ -82,7 +82,9 @@ module tic_est_ctrl_sums
       // the block sum fits its own width
       a_hold_fits :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_hold |-> i_blk_sum[m][s] == BLK_SUM_W'($signed(i_blk_sum[m][s][HOLD_W[s]-1:0])));
+        i_hold |-> i_blk_sum[m][s] == BLK_SUM_W'($signed(
+          i_blk_sum[m][s][HOLD_W[s]-1:0]
+      )));
 `endif
     end
   end
@@ -124,15 +126,17 @@ module tic_est_ctrl_sums
   end
 
   // scale
-  logic                       scale_valid_r;
-  logic        [ IDX_W-1:0]   scale_idx_r;
-  logic signed [CLAMP_W-1:0]  scale_r;
-  sum_t                       scale_acc_r;
-  sum_t                       win_r       [N];
+  logic                      scale_valid_r;
+  logic        [  IDX_W-1:0] scale_idx_r;
+  logic signed [CLAMP_W-1:0] scale_r;
+  sum_t                      scale_acc_r;
+  sum_t                      win_r         [N];
+
+  logic signed [ WIDE_W-1:0] wide;
+
+  assign wide = $signed({sel_blk_r, SHIFT_UP'(0)}) >>> shift_r;
 
   always_ff @(posedge i_clk) begin
-    logic signed [WIDE_W-1:0] wide;
-    wide = $signed({sel_blk_r, SHIFT_UP'(0)}) >>> shift_r;
     if (wide > WIDE_MAX) begin
       scale_r <= WIDE_MAX[CLAMP_W-1:0];
     end else if (wide < WIDE_MIN) begin
@@ -160,9 +164,9 @@ module tic_est_ctrl_sums
   assign step = sat_sum(ADD_W'(scale_acc_r) + ADD_W'(scale_r));
 
   // window and epoch sums
-  sum_t                                      epoch_r    [N];
-  logic [N-1:0]                              verdict_sat;
-  sum_t                                      epoch_fold [N];
+  sum_t         epoch_r     [N];
+  logic [N-1:0] verdict_sat;
+  sum_t         epoch_fold  [N];
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -211,8 +215,8 @@ module tic_est_ctrl_sums
   assign o_fold_busy = fold_busy_r | sel_valid_r | scale_valid_r;
 
 `ifndef SYNTHESIS
-  logic [N-1:0][EST_SUM_W-1:0] epoch_packed;
-  logic [       EST_SUM_W-1:0] rd_expect;
+  logic [        N-1:0][EST_SUM_W-1:0] epoch_packed;
+  logic [EST_SUM_W-1:0]                rd_expect;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -230,8 +234,9 @@ module tic_est_ctrl_sums
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> int'(i_blk_exp) <= EXP_MAX);
 
   a_epoch_only_at_verdict :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_verdict && !i_restart |=> $stable(epoch_packed));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_verdict && !i_restart |=> $stable(
+      epoch_packed
+  ));
 
   a_no_verdict_in_fold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict |-> !o_fold_busy);
@@ -244,8 +249,9 @@ module tic_est_ctrl_sums
 
   // the read port answers every read in the next cycle with the sum it addressed
   a_read_next_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_en |=> o_rd_data == $past(rd_expect));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |=> o_rd_data == $past(
+      rd_expect
+  ));
 `endif
 
 endmodule
