@@ -17,6 +17,7 @@ suites=(
   "unit-est-fft|make -C dv/unit/est_fft test"
   "est-fft-elab|make -C dv/unit/est_fft elab"
   "unit-est-weight|make -C dv/unit/est_weight test"
+  "unit-est-ctrl|make -C dv/unit/est_ctrl test"
   "coef-check|$python scripts/gen_diff_coef.py --check"
   "est-tables-check|$python scripts/gen_est_tables.py --check"
 )
