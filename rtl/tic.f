@@ -10,3 +10,5 @@ rtl/tic_loop_recip.sv
 rtl/tic_loop.sv
 rtl/tic_regs.sv
 rtl/tic_top.sv
+rtl/tic_est_xspec_lane.sv
+rtl/tic_est_xspec.sv

@@ -213,4 +213,19 @@ package tic_pkg;
   localparam int IRQ_FREEZE = 2;
   localparam int IRQ_W = 3;
 
+  // per-block cross-spectral sums of one mode, tic_est_xspec to tic_est_ctrl
+  localparam int EST_U_W = 40;
+  localparam int EST_V_W = 48;
+  localparam int EST_S2_W = 56;
+
+  typedef struct packed {
+    logic signed [EST_S2_W-1:0] s2;
+    logic signed [EST_V_W-1:0]  s1;
+    logic signed [EST_U_W-1:0]  s0;
+    logic signed [EST_V_W-1:0]  v_im;
+    logic signed [EST_V_W-1:0]  v_re;
+    logic signed [EST_U_W-1:0]  u_im;
+    logic signed [EST_U_W-1:0]  u_re;
+  } est_blk_sums_t;
+
 endpackage

@@ -1,0 +1,497 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtic_est_xspec.h"
+#include "port_bits.h"
+#include "tic_model_spectral.h"
+#include "unit_bench.h"
+#include "verilated.h"
+
+#ifndef NUM_CH
+#error "NUM_CH must be defined"
+#endif
+
+namespace {
+
+namespace sp = tic::spectral;
+
+constexpr int kModes = NUM_CH / 2;
+constexpr int kYmax = 19778;
+constexpr int kExpMax = 18;
+constexpr int kPassBudget = 2100;
+constexpr int kPassTimeout = 4000;
+
+// fields of est_blk_sums_t from the lsb up
+constexpr int kFields = 7;
+constexpr int kFieldW[kFields] = {40, 40, 48, 48, 40, 48, 56};
+constexpr const char* kFieldName[kFields] = {"ure", "uim", "vre", "vim", "s0", "s1", "s2"};
+constexpr int kSumsW = 320;
+
+int64_t field_of(const sp::ModeSums& m, int field) {
+  const int64_t v[kFields] = {m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2};
+  return v[field];
+}
+
+uint32_t pack(int32_t re, int32_t im) {
+  return (static_cast<uint32_t>(re) & 0xFFFFu) | ((static_cast<uint32_t>(im) & 0xFFFFu) << 16);
+}
+
+struct BinWrite {
+  int idx;
+  uint32_t lo;
+  uint32_t hi;
+  int exp;
+  int buffer;
+};
+
+struct QOut {
+  int idx;
+  uint32_t q;
+  int exp;
+};
+
+class Bench : public UnitBench<Vtic_est_xspec> {
+ public:
+  explicit Bench(uint32_t seed) : UnitBench(seed) {}
+
+  void begin(const std::string& name) {
+    open_case(name);
+    writes_.clear();
+    write_gap_ = 0;
+    dut_->i_rst_n = 0;
+    idle_inputs();
+    for (int i = 0; i < 4; ++i) clock();
+    dut_->i_rst_n = 1;
+    clock();
+  }
+
+  bool end() {
+    const bool ok = errors_ == 0;
+    std::printf("%s %s\n", ok ? "PASS" : "FAIL", case_name().c_str());
+    return ok;
+  }
+
+  int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  // spectra
+
+  sp::Spectrum random_spectrum(int amplitude) {
+    sp::Spectrum y{};
+    for (int f = 0; f <= 256; ++f) {
+      y.re[f] = uniform(-amplitude, amplitude);
+      y.im[f] = (f == 0 || f == 256) ? 0 : uniform(-amplitude, amplitude);
+    }
+    y.exp = uniform(0, kExpMax);
+    return y;
+  }
+
+  sp::Spectrum extreme_spectrum() {
+    sp::Spectrum y{};
+    for (int f = 0; f <= 256; ++f) {
+      y.re[f] = uniform(0, 1) ? kYmax : -kYmax;
+      y.im[f] = (f == 0 || f == 256) ? 0 : (uniform(0, 1) ? kYmax : -kYmax);
+    }
+    y.exp = kExpMax;
+    return y;
+  }
+
+  // a block of noise and tones through the transform model
+  sp::Spectrum signal_spectrum(int noise, int tones) {
+    int32_t s[sp::kNb];
+    std::normal_distribution<double> gauss(0.0, noise);
+    std::vector<double> freq;
+    std::vector<double> amp;
+    for (int t = 0; t < tones; ++t) {
+      freq.push_back(std::uniform_real_distribution<double>(0.0, 0.5)(rng_));
+      amp.push_back(std::uniform_real_distribution<double>(100.0, 1500.0)(rng_));
+    }
+    for (int n = 0; n < sp::kNb; ++n) {
+      double v = gauss(rng_);
+      for (int t = 0; t < tones; ++t) v += amp[t] * std::cos(2.0 * M_PI * freq[t] * n + t);
+      const long x = std::lround(v);
+      s[n] = static_cast<int32_t>(std::clamp(x, -4096L, 4095L));
+    }
+    return sp::transform(s);
+  }
+
+  // weights
+
+  void random_weights(uint16_t r[256]) {
+    r[0] = 0;
+    for (int f = 1; f < 256; ++f) r[f] = static_cast<uint16_t>(uniform(0, 65535));
+  }
+
+  void edge_weights(uint16_t r[256]) {
+    r[0] = 0;
+    for (int f = 1; f < 256; ++f) {
+      const int pick = uniform(0, 3);
+      r[f] = static_cast<uint16_t>(pick == 0 ? 0 : pick == 1 ? 65535 : pick == 2 ? 1 : uniform(0, 65535));
+    }
+  }
+
+  void formed_weights(uint16_t r[256]) {
+    uint64_t p[256] = {};
+    const int blocks = uniform(16, 40);
+    for (int b = 0; b < blocks; ++b) {
+      sp::power_add(p, signal_spectrum(uniform(1, 1500), uniform(0, 3)));
+    }
+    sp::form_weights(p, NUM_CH, uniform(0, 14), r);
+  }
+
+  // bins and weights in through the ports
+
+  void queue_spectrum(int buffer, const sp::Spectrum& y, bool shuffle) {
+    std::vector<int> order(129);
+    for (int q = 0; q <= 128; ++q) order[q] = q;
+    if (shuffle) std::shuffle(order.begin(), order.end(), rng_);
+    for (int q : order) {
+      BinWrite w;
+      w.idx = q;
+      w.lo = pack(y.re[q], y.im[q]);
+      if (q == 0) {
+        w.hi = pack(y.re[256], y.im[256]);
+      } else if (q == 128) {
+        w.hi = static_cast<uint32_t>(rng_());
+      } else {
+        w.hi = pack(y.re[256 - q], y.im[256 - q]);
+      }
+      w.exp = y.exp;
+      w.buffer = buffer;
+      writes_.push_back(w);
+    }
+  }
+
+  void write_spectrum(int buffer, const sp::Spectrum& y, bool shuffle, int max_gap) {
+    max_gap_ = max_gap;
+    queue_spectrum(buffer, y, shuffle);
+    int guard = 0;
+    while (!writes_.empty() && ++guard < 10000) step();
+    if (!writes_.empty()) error("bin writes did not drain");
+  }
+
+  void write_weights(const uint16_t r[256], int count) {
+    std::vector<int> order(255);
+    for (int f = 1; f < 256; ++f) order[f - 1] = f;
+    std::shuffle(order.begin(), order.end(), rng_);
+    for (int i = 0; i < count; ++i) {
+      dut_->i_r_we = 1;
+      dut_->i_r_idx = order[i];
+      dut_->i_r_data = r[order[i]];
+      step();
+      if (uniform(0, 3) == 0) step();
+    }
+  }
+
+  // one pass over the buffer that is not written, bins of the other buffer queued meanwhile
+  void pass(int buffer, const sp::Spectrum& y, const uint16_t r[256], bool back_to_back) {
+    if (dut_->o_busy) error("pass requested while busy");
+    q_out_.clear();
+    done_count_ = 0;
+    dut_->i_start = 1;
+    dut_->i_wr_buf = buffer ^ 1;
+    const long start = cycle_;
+    step();
+    long done_at = -1;
+    while (cycle_ - start < kPassTimeout) {
+      step();
+      if (done_count_ != 0 && done_at < 0) {
+        done_at = cycle_;
+        break;
+      }
+    }
+    if (done_at < 0) {
+      error("no o_done within %d cycles", kPassTimeout);
+      return;
+    }
+    const long length = done_at - start;
+    if (length > max_length_) max_length_ = length;
+    if (length > kPassBudget) error("pass took %ld cycles, budget %d", length, kPassBudget);
+    if (dut_->o_busy) error("o_busy high with o_done");
+
+    check_sums(y, r);
+    check_q(y);
+    if (dut_->o_exp != static_cast<uint32_t>(y.exp)) error("o_exp %u, expected %d", dut_->o_exp, y.exp);
+
+    // sums hold until the next start, and o_done stays single
+    if (!back_to_back) {
+      const int hold = uniform(1, 40);
+      for (int i = 0; i < hold; ++i) step();
+      check_sums(y, r);
+    }
+    if (done_count_ != 1) error("o_done %d times in one pass", done_count_);
+  }
+
+  long max_length() const { return max_length_; }
+  bool writes_pending() const { return !writes_.empty(); }
+  void set_max_gap(int gap) { max_gap_ = gap; }
+
+  void step() {
+    drive_write();
+    clock();
+    sample();
+    idle_strobes();
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; ++i) step();
+  }
+
+ private:
+  void idle_inputs() {
+    dut_->i_bin_valid = 0;
+    dut_->i_bin_idx = 0;
+    dut_->i_bin_lo = 0;
+    dut_->i_bin_hi = 0;
+    dut_->i_bin_exp = 0;
+    dut_->i_wr_buf = 0;
+    idle_strobes();
+  }
+
+  void idle_strobes() {
+    dut_->i_start = 0;
+    dut_->i_r_we = 0;
+    dut_->i_r_idx = 0;
+    dut_->i_r_data = 0;
+    dut_->i_bin_valid = 0;
+  }
+
+  void drive_write() {
+    if (writes_.empty()) return;
+    if (write_gap_ > 0) {
+      --write_gap_;
+      return;
+    }
+    const BinWrite w = writes_.front();
+    if (dut_->i_start && w.buffer != (dut_->i_wr_buf & 1)) return;
+    writes_.pop_front();
+    dut_->i_bin_valid = 1;
+    dut_->i_bin_idx = w.idx;
+    dut_->i_bin_lo = w.lo;
+    dut_->i_bin_hi = w.hi;
+    dut_->i_bin_exp = w.exp;
+    dut_->i_wr_buf = w.buffer;
+    write_gap_ = max_gap_ > 0 ? uniform(0, max_gap_) : 0;
+  }
+
+  void clock() {
+    dut_->i_clk = 0;
+    dut_->eval();
+    dut_->i_clk = 1;
+    dut_->eval();
+    ++cycle_;
+  }
+
+  void sample() {
+    if (dut_->o_q_valid) q_out_.push_back({static_cast<int>(dut_->o_q_idx), dut_->o_q, static_cast<int>(dut_->o_q_exp)});
+    if (dut_->o_done) ++done_count_;
+  }
+
+  void check_sums(const sp::Spectrum& y, const uint16_t r[256]) {
+    const std::vector<sp::ModeSums> want = sp::block_sums(y, r, NUM_CH);
+    for (int m = 0; m < kModes; ++m) {
+      int lsb = m * kSumsW;
+      for (int f = 0; f < kFields; ++f) {
+        const int64_t got = sign_extend(get_bits(dut_->o_sum, lsb, kFieldW[f]), kFieldW[f]);
+        const int64_t exp = field_of(want[m], f);
+        if (got != exp) {
+          error("mode %d %s %ld, model %ld", m + 1, kFieldName[f], static_cast<long>(got),
+                static_cast<long>(exp));
+        }
+        lsb += kFieldW[f];
+      }
+    }
+  }
+
+  void check_q(const sp::Spectrum& y) {
+    std::vector<int> seen(256, 0);
+    for (const QOut& q : q_out_) {
+      if (q.idx < 1 || q.idx > 255) {
+        error("q index %d", q.idx);
+        continue;
+      }
+      ++seen[q.idx];
+      if (q.q != sp::power(y, q.idx)) error("q[%d] %u, model %u", q.idx, q.q, sp::power(y, q.idx));
+      if (q.exp != y.exp) error("q[%d] exponent %d, expected %d", q.idx, q.exp, y.exp);
+    }
+    for (int f = 1; f < 256; ++f) {
+      if (seen[f] != 1) error("q[%d] out %d times", f, seen[f]);
+    }
+  }
+
+  std::deque<BinWrite> writes_;
+  std::vector<QOut> q_out_;
+  int write_gap_ = 0;
+  int max_gap_ = 0;
+  int done_count_ = 0;
+  long max_length_ = 0;
+};
+
+using Case = std::function<bool(Bench&)>;
+
+bool random_spectrum(Bench& tb) {
+  tb.begin("random_spectrum");
+  uint16_t r[256];
+  tb.random_weights(r);
+  tb.write_weights(r, 255);
+  const sp::Spectrum y = tb.random_spectrum(kYmax);
+  tb.write_spectrum(0, y, false, 0);
+  tb.pass(0, y, r, false);
+  return tb.end();
+}
+
+// largest magnitudes with full weights, the widest sums
+bool extreme_spectrum(Bench& tb) {
+  tb.begin("extreme_spectrum");
+  uint16_t r[256];
+  std::fill(r, r + 256, uint16_t{65535});
+  tb.write_weights(r, 255);
+  for (int i = 0; i < 3; ++i) {
+    const sp::Spectrum y = tb.extreme_spectrum();
+    tb.write_spectrum(i & 1, y, true, 0);
+    tb.pass(i & 1, y, r, false);
+  }
+  sp::Spectrum y{};
+  for (int f = 0; f <= 256; ++f) {
+    y.re[f] = (f & 1) ? -kYmax : kYmax;
+    y.im[f] = (f == 0 || f == 256) ? 0 : -kYmax;
+  }
+  y.exp = 0;
+  tb.write_spectrum(1, y, false, 0);
+  tb.pass(1, y, r, false);
+  return tb.end();
+}
+
+bool weight_edges(Bench& tb) {
+  tb.begin("weight_edges");
+  uint16_t r[256];
+  for (int i = 0; i < 3; ++i) {
+    tb.edge_weights(r);
+    tb.write_weights(r, 255);
+    const sp::Spectrum y = tb.random_spectrum(kYmax);
+    tb.write_spectrum(0, y, true, 1);
+    tb.pass(0, y, r, false);
+  }
+  std::fill(r, r + 256, uint16_t{0});
+  tb.write_weights(r, 255);
+  const sp::Spectrum y = tb.random_spectrum(kYmax);
+  tb.write_spectrum(1, y, true, 1);
+  tb.pass(1, y, r, false);
+  return tb.end();
+}
+
+// weights formed from the power of transformed blocks, spectra of noise and tones
+bool formed_weights(Bench& tb) {
+  tb.begin("formed_weights");
+  uint16_t r[256];
+  for (int i = 0; i < 3; ++i) {
+    tb.formed_weights(r);
+    tb.write_weights(r, 255);
+    const sp::Spectrum y = tb.signal_spectrum(tb.uniform(1, 1500), tb.uniform(0, 3));
+    tb.write_spectrum(i & 1, y, true, 0);
+    tb.pass(i & 1, y, r, false);
+  }
+  return tb.end();
+}
+
+// a few tones on an empty spectrum, masked bins included
+bool sparse_spectrum(Bench& tb) {
+  tb.begin("sparse_spectrum");
+  uint16_t r[256];
+  tb.random_weights(r);
+  tb.write_weights(r, 255);
+  for (int i = 0; i < 4; ++i) {
+    sp::Spectrum y{};
+    for (int t = 0; t < 1 + i; ++t) {
+      const int f = tb.uniform(0, 256);
+      y.re[f] = tb.uniform(-kYmax, kYmax);
+      y.im[f] = (f == 0 || f == 256) ? 0 : tb.uniform(-kYmax, kYmax);
+    }
+    y.exp = tb.uniform(0, kExpMax);
+    tb.write_spectrum(0, y, true, 2);
+    tb.pass(0, y, r, false);
+  }
+  return tb.end();
+}
+
+// bins in any order with idle cycles between them, small values
+bool bin_order(Bench& tb) {
+  tb.begin("bin_order");
+  uint16_t r[256];
+  tb.random_weights(r);
+  tb.write_weights(r, 255);
+  for (int i = 0; i < 3; ++i) {
+    const sp::Spectrum y = tb.random_spectrum(i == 0 ? 3 : i == 1 ? 200 : kYmax);
+    tb.write_spectrum(1, y, true, 5);
+    tb.pass(1, y, r, false);
+  }
+  return tb.end();
+}
+
+// passes back to back while the next block is written to the other buffer
+bool back_to_back(Bench& tb) {
+  tb.begin("back_to_back");
+  uint16_t r[256];
+  tb.formed_weights(r);
+  tb.write_weights(r, 255);
+  std::vector<sp::Spectrum> blocks;
+  for (int i = 0; i < 8; ++i) {
+    blocks.push_back(i % 3 == 0 ? tb.signal_spectrum(tb.uniform(1, 1500), tb.uniform(0, 2))
+                                : tb.random_spectrum(tb.uniform(1, kYmax)));
+  }
+  tb.write_spectrum(0, blocks[0], true, 0);
+  for (int i = 0; i < 8; ++i) {
+    const int buffer = i & 1;
+    if (i + 1 < 8) {
+      tb.set_max_gap(tb.uniform(0, 12));
+      tb.queue_spectrum(buffer ^ 1, blocks[i + 1], true);
+    }
+    tb.pass(buffer, blocks[i], r, true);
+    int guard = 0;
+    while (tb.writes_pending() && ++guard < 4000) tb.step();
+    if (i == 3) {
+      tb.random_weights(r);
+      tb.write_weights(r, 255);
+    }
+  }
+  return tb.end();
+}
+
+// the same buffer read twice, weights partly rewritten between the passes
+bool repeat_pass(Bench& tb) {
+  tb.begin("repeat_pass");
+  uint16_t r[256];
+  tb.random_weights(r);
+  tb.write_weights(r, 255);
+  const sp::Spectrum y = tb.random_spectrum(kYmax);
+  const sp::Spectrum other = tb.random_spectrum(kYmax);
+  tb.write_spectrum(0, y, true, 0);
+  tb.write_spectrum(1, other, true, 0);
+  tb.pass(0, y, r, false);
+  uint16_t fresh[256];
+  tb.edge_weights(fresh);
+  for (int f = 1; f < 256; ++f) fresh[f] = tb.uniform(0, 1) ? fresh[f] : r[f];
+  tb.write_weights(fresh, 255);
+  tb.pass(0, y, fresh, false);
+  tb.pass(1, other, fresh, false);
+  tb.run(tb.uniform(0, 3));
+  tb.pass(1, other, fresh, false);
+  std::printf("  longest pass %ld cycles from i_start to o_done\n", tb.max_length());
+  return tb.end();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench tb(static_cast<uint32_t>(seed_plusarg()));
+  const std::vector<Case> cases = {random_spectrum, extreme_spectrum, weight_edges, formed_weights,
+                                   sparse_spectrum, bin_order,        back_to_back, repeat_pass};
+  return run_cases(tb, cases);
+}
