@@ -1,36 +1,36 @@
 module tic_est_xspec
   import tic_pkg::*;
 #(
-    parameter int NUM_CH = 8
+    parameter  int NUM_CH   = 8,
+    localparam int IDX_W    = 8,
+    localparam int BIN_W    = 32,
+    localparam int EXP_W    = 5,
+    localparam int WEIGHT_W = 16,
+    localparam int Q_W      = 30
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic                         i_bin_valid,
-    input  logic          [         7:0] i_bin_idx,
-    input  logic          [        31:0] i_bin_lo,
-    input  logic          [        31:0] i_bin_hi,
-    input  logic          [         4:0] i_bin_exp,
+    input  logic          [   IDX_W-1:0] i_bin_idx,
+    input  logic          [   BIN_W-1:0] i_bin_lo,
+    input  logic          [   BIN_W-1:0] i_bin_hi,
+    input  logic          [   EXP_W-1:0] i_bin_exp,
     input  logic                         i_wr_buf,
     input  logic                         i_start,
     input  logic                         i_r_we,
-    input  logic          [         7:0] i_r_idx,
-    input  logic          [        15:0] i_r_data,
+    input  logic          [   IDX_W-1:0] i_r_idx,
+    input  logic          [WEIGHT_W-1:0] i_r_data,
     output logic                         o_busy,
     output logic                         o_q_valid,
-    output logic          [         7:0] o_q_idx,
-    output logic          [        29:0] o_q,
-    output logic          [         4:0] o_q_exp,
+    output logic          [   IDX_W-1:0] o_q_idx,
+    output logic          [     Q_W-1:0] o_q,
+    output logic          [   EXP_W-1:0] o_q_exp,
     output logic                         o_done,
     output est_blk_sums_t [NUM_CH/2-1:0] o_sum,
-    output logic          [         4:0] o_exp
+    output logic          [   EXP_W-1:0] o_exp
 );
 
-  localparam int BIN_W = 32;
   localparam int COMP_W = BIN_W / 2;
-  localparam int IDX_W = 8;
-  localparam int EXP_W = 5;
-  localparam int WEIGHT_W = 16;
-  localparam int Q_W = 30;
   localparam int NU_W = 9;
   localparam int MASK = 3;
 
@@ -50,6 +50,11 @@ module tic_est_xspec
   // issue to the last block-sum update, lane stages plus the issue register
   localparam int DRAIN_CYCLES = 7;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES);
+
+  // elaboration checks
+  if (!(NUM_CH == 4 || NUM_CH == 8 || NUM_CH == 16)) begin : g_bad_num_ch
+    $error("NUM_CH must be 4, 8 or 16");
+  end
 
   typedef logic [BIN_W-1:0] bin_t;
   typedef logic [WEIGHT_W-1:0] weight_t;

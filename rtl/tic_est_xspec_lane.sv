@@ -92,6 +92,7 @@ module tic_est_xspec_lane
   prod_t                      re_im_r;
   logic        [WEIGHT_W-1:0] weight_r[2];
   logic signed [    NU_W-1:0] nu_r    [4];
+  // a valid pair never has nu = -256 (bin 256 is masked), so nu^2 fits 16 bits unsigned
   logic        [ NU_SQ_W-1:0] nu_sq_r [4];
 
   always_ff @(posedge i_clk) begin
