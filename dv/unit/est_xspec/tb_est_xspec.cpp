@@ -55,6 +55,7 @@ struct QOut {
   int idx;
   uint32_t q;
   int exp;
+  long cycle;
 };
 
 class Bench : public UnitBench<Vtic_est_xspec> {
@@ -132,7 +133,8 @@ class Bench : public UnitBench<Vtic_est_xspec> {
     r[0] = 0;
     for (int f = 1; f < 256; ++f) {
       const int pick = uniform(0, 3);
-      r[f] = static_cast<uint16_t>(pick == 0 ? 0 : pick == 1 ? 65535 : pick == 2 ? 1 : uniform(0, 65535));
+      const int value = pick == 0 ? 0 : pick == 1 ? 65535 : pick == 2 ? 1 : uniform(0, 65535);
+      r[f] = static_cast<uint16_t>(value);
     }
   }
 
@@ -217,7 +219,9 @@ class Bench : public UnitBench<Vtic_est_xspec> {
 
     check_sums(y, r);
     check_q(y);
-    if (dut_->o_exp != static_cast<uint32_t>(y.exp)) error("o_exp %u, expected %d", dut_->o_exp, y.exp);
+    if (dut_->o_exp != static_cast<uint32_t>(y.exp)) {
+      error("o_exp %u, expected %d", dut_->o_exp, y.exp);
+    }
 
     // sums hold until the next start, and o_done stays single
     if (!back_to_back) {
@@ -289,7 +293,10 @@ class Bench : public UnitBench<Vtic_est_xspec> {
   }
 
   void sample() {
-    if (dut_->o_q_valid) q_out_.push_back({static_cast<int>(dut_->o_q_idx), dut_->o_q, static_cast<int>(dut_->o_q_exp)});
+    if (dut_->o_q_valid) {
+      q_out_.push_back({static_cast<int>(dut_->o_q_idx), dut_->o_q,
+                        static_cast<int>(dut_->o_q_exp), cycle_});
+    }
     if (dut_->o_done) ++done_count_;
   }
 
@@ -311,7 +318,11 @@ class Bench : public UnitBench<Vtic_est_xspec> {
 
   void check_q(const sp::Spectrum& y) {
     std::vector<int> seen(256, 0);
+    long last = -2;
     for (const QOut& q : q_out_) {
+      // the weight unit reads, adds and writes P once per q
+      if (q.cycle - last < 2) error("q[%d] one cycle after the previous q", q.idx);
+      last = q.cycle;
       if (q.idx < 1 || q.idx > 255) {
         error("q index %d", q.idx);
         continue;
