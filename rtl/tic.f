@@ -17,3 +17,5 @@ rtl/tic_est_fft_win.sv
 rtl/tic_est_fft_bfly.sv
 rtl/tic_est_fft.sv
 rtl/tic_est_weight.sv
+rtl/tic_est_xspec_lane.sv
+rtl/tic_est_xspec.sv
