@@ -1,5 +1,6 @@
 rtl/tic_pkg.sv
 rtl/tic_diff_coef_pkg.sv
+rtl/tic_est_tables_pkg.sv
 rtl/tic_coef.sv
 rtl/tic_ingest.sv
 rtl/tic_diff.sv
@@ -10,3 +11,5 @@ rtl/tic_loop_recip.sv
 rtl/tic_loop.sv
 rtl/tic_regs.sv
 rtl/tic_top.sv
+rtl/tic_loop_solve_mul.sv
+rtl/tic_loop_solve.sv

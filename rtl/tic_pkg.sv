@@ -213,4 +213,22 @@ package tic_pkg;
   localparam int IRQ_FREEZE = 2;
   localparam int IRQ_W = 3;
 
+  // epoch sums and solve results of the spectral estimator
+  localparam int EST_SUM_W = 64;
+  localparam int EST_SUMS = 7;
+  localparam int EST_SEL_W = 3;
+  localparam int EST_HOLD_W = 6;
+  localparam int EST_GE_W = 37;
+  localparam int EST_TE_W = 35;
+
+  typedef enum logic [EST_SEL_W-1:0] {
+    SUM_URE = 3'd0,
+    SUM_UIM = 3'd1,
+    SUM_VRE = 3'd2,
+    SUM_VIM = 3'd3,
+    SUM_S0  = 3'd4,
+    SUM_S1  = 3'd5,
+    SUM_S2  = 3'd6
+  } est_sum_e;
+
 endpackage

@@ -13,6 +13,7 @@ suites=(
   "unit-loop|make -C dv/unit/loop test"
   "unit-coef|make -C dv/unit/coef test"
   "unit-qual-sub|make -C dv/unit/qual_sub test"
+  "unit-loop-solve|make -C dv/unit/loop_solve test"
   "coef-check|$python scripts/gen_diff_coef.py --check"
 )
 

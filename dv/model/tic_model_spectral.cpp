@@ -1,0 +1,413 @@
+#include "tic_model_spectral.h"
+
+#include <cmath>
+
+namespace tic {
+
+namespace spectral {
+
+namespace {
+
+using i128 = __int128;
+
+const double kPi = std::acos(-1.0);
+
+// floor of x / 2^k for k >= 0, x * 2^-k below
+i128 sh128(i128 x, int k) {
+  if (k >= 0) return k >= 127 ? (x < 0 ? -1 : 0) : x >> k;
+  return x * (i128{1} << -k);
+}
+
+int64_t clamp64(i128 x, bool* sat) {
+  const i128 hi = INT64_MAX;
+  const i128 lo = INT64_MIN;
+  if (x > hi || x < lo) {
+    if (sat) *sat = true;
+    return x > hi ? INT64_MAX : INT64_MIN;
+  }
+  return static_cast<int64_t>(x);
+}
+
+int64_t sat32(i128 x) {
+  if (x > INT32_MAX) return INT32_MAX;
+  if (x < INT32_MIN) return INT32_MIN;
+  return static_cast<int64_t>(x);
+}
+
+// stage shift from the largest component of a stage input
+int stage_shift(const int32_t* re, const int32_t* im, int count) {
+  int sg = 0;
+  for (int i = 0; i < count; ++i) {
+    for (int32_t v : {re[i], im[i]}) {
+      if (v < -(1 << 14) || v >= (1 << 14)) return 2;
+      if (v < -(1 << 13) || v >= (1 << 13)) sg = 1;
+    }
+  }
+  return sg;
+}
+
+int bitrev8(int q) {
+  int r = 0;
+  for (int b = 0; b < 8; ++b) r |= ((q >> b) & 1) << (7 - b);
+  return r;
+}
+
+struct Tables {
+  int win[kNb];
+  int wre[256];
+  int wim[256];
+  int cw[16];
+  int sw[16];
+
+  Tables() {
+    for (int n = 0; n < kNb; ++n) {
+      const double v = 32767.0 * (0.42 - 0.5 * std::cos(2.0 * kPi * n / kNb) +
+                                  0.08 * std::cos(4.0 * kPi * n / kNb));
+      const double r = std::round(v);
+      win[n] = r < 0.0 ? 0 : static_cast<int>(r);
+    }
+    for (int q = 0; q < 256; ++q) {
+      wre[q] = static_cast<int>(std::lround(32768.0 * std::cos(kPi * q / 256.0)));
+      wim[q] = static_cast<int>(std::lround(-32768.0 * std::sin(kPi * q / 256.0)));
+    }
+    for (int i = 0; i < 16; ++i) {
+      cw[i] = static_cast<int>(std::lround(16384.0 * std::cos(2.0 * kPi * i / 16.0)));
+      sw[i] = static_cast<int>(std::lround(16384.0 * std::sin(2.0 * kPi * i / 16.0)));
+    }
+  }
+};
+
+const Tables& tables() {
+  static const Tables t;
+  return t;
+}
+
+}  // namespace
+
+// loop notation
+
+int64_t sh(int64_t x, int k) { return static_cast<int64_t>(sh128(x, k)); }
+
+int64_t rnd(int64_t x, int k) {
+  if (k <= 0) return sh(x, k);
+  return static_cast<int64_t>(sh128(i128{x} + (i128{1} << (k - 1)), k));
+}
+
+int lo(uint64_t x) {
+  int r = -1;
+  while (x) {
+    x >>= 1;
+    ++r;
+  }
+  return r;
+}
+
+int64_t norm(int64_t x) { return sh(x, lo(static_cast<uint64_t>(x)) - 23); }
+
+int64_t rec(int64_t n) { return ((int64_t{1} << 47) - 1) / n; }
+
+int cw(int i) { return tables().cw[i & 15]; }
+int sw(int i) { return tables().sw[i & 15]; }
+
+// masks and tables
+
+bool masked(int f, int num_ch) {
+  const int spacing = kNb / num_ch;
+  const int pos = ((f % kNb) + kNb) % spacing;
+  const int dist = pos < spacing - pos ? pos : spacing - pos;
+  return dist <= kMask;
+}
+
+int window(int n) { return tables().win[n & (kNb - 1)]; }
+int twiddle_re(int q) { return tables().wre[q & 255]; }
+int twiddle_im(int q) { return tables().wim[q & 255]; }
+
+// transform
+
+Spectrum transform_traced(const int32_t s[kNb], StageTrace* trace) {
+  int32_t vre[256];
+  int32_t vim[256];
+
+  // window and packing
+  for (int m = 0; m < 256; ++m) {
+    const int64_t x0 = (int64_t{s[2 * m]} * window(2 * m) + (1 << 11)) >> 12;
+    const int64_t x1 = (int64_t{s[2 * m + 1]} * window(2 * m + 1) + (1 << 11)) >> 12;
+    vre[m] = static_cast<int32_t>(x0);
+    vim[m] = static_cast<int32_t>(x1);
+  }
+
+  // radix-2 stages
+  int total = 0;
+  for (int t = 0; t < kStages; ++t) {
+    const int sg = stage_shift(vre, vim, 256);
+    if (trace) {
+      for (int i = 0; i < 256; ++i) {
+        trace->re[t][i] = vre[i];
+        trace->im[t][i] = vim[i];
+      }
+      trace->sg[t] = sg;
+    }
+    total += sg;
+
+    int32_t ore[256];
+    int32_t oim[256];
+    const int64_t h = sg > 0 ? int64_t{1} << (sg - 1) : 0;
+    const int64_t hp = int64_t{1} << (14 + sg);
+    for (int i = 0; i < 128; ++i) {
+      const int64_t ure = int64_t{vre[i]} + vre[i + 128];
+      const int64_t uim = int64_t{vim[i]} + vim[i + 128];
+      const int64_t dre = int64_t{vre[i]} - vre[i + 128];
+      const int64_t dim = int64_t{vim[i]} - vim[i + 128];
+      const int e = (i >> t) << t;
+      const int64_t wr = twiddle_re(2 * e);
+      const int64_t wi = twiddle_im(2 * e);
+      const int64_t pre = dre * wr - dim * wi;
+      const int64_t pim = dre * wi + dim * wr;
+      ore[2 * i] = static_cast<int32_t>((ure + h) >> sg);
+      oim[2 * i] = static_cast<int32_t>((uim + h) >> sg);
+      ore[2 * i + 1] = static_cast<int32_t>((pre + hp) >> (15 + sg));
+      oim[2 * i + 1] = static_cast<int32_t>((pim + hp) >> (15 + sg));
+    }
+    for (int i = 0; i < 256; ++i) {
+      vre[i] = ore[i];
+      vim[i] = oim[i];
+    }
+  }
+
+  // reorder
+  int32_t zre[256];
+  int32_t zim[256];
+  for (int q = 0; q < 256; ++q) {
+    zre[q] = vre[bitrev8(q)];
+    zim[q] = vim[bitrev8(q)];
+  }
+  const int sg8 = stage_shift(vre, vim, 256);
+  if (trace) {
+    for (int i = 0; i < 256; ++i) {
+      trace->re[8][i] = vre[i];
+      trace->im[8][i] = vim[i];
+    }
+    trace->sg[8] = sg8;
+  }
+  total += sg8;
+
+  // split stage
+  Spectrum y{};
+  y.exp = total;
+  const int shift = 16 + sg8;
+  const int64_t half = int64_t{1} << (15 + sg8);
+  for (int q = 0; q <= 128; ++q) {
+    const int qc = (256 - q) & 255;
+    const int64_t are = zre[q];
+    const int64_t aim = zim[q];
+    const int64_t bre = zre[qc];
+    const int64_t bim = -int64_t{zim[qc]};
+    const int64_t sre = are + bre;
+    const int64_t sim = aim + bim;
+    const int64_t dre = are - bre;
+    const int64_t dim = aim - bim;
+    const int64_t wr = twiddle_re(q);
+    const int64_t wi = twiddle_im(q);
+    const int64_t pre = wr * dre - wi * dim;
+    const int64_t pim = wr * dim + wi * dre;
+    const int64_t jpre = -pim;
+    const int64_t jpim = pre;
+    y.re[q] = static_cast<int32_t>(((sre << 15) - jpre + half) >> shift);
+    y.im[q] = static_cast<int32_t>(((sim << 15) - jpim + half) >> shift);
+    if (q < 128) {
+      y.re[256 - q] = static_cast<int32_t>(((sre << 15) + jpre + half) >> shift);
+      y.im[256 - q] = -static_cast<int32_t>(((sim << 15) + jpim + half) >> shift);
+    }
+  }
+  return y;
+}
+
+Spectrum transform(const int32_t s[kNb]) { return transform_traced(s, nullptr); }
+
+// cross-spectral sums
+
+namespace {
+
+struct Bin {
+  int64_t re;
+  int64_t im;
+};
+
+Bin bin_of(const Spectrum& y, int f) {
+  f &= kNb - 1;
+  if (f <= 256) return {y.re[f], y.im[f]};
+  return {y.re[kNb - f], -int64_t{y.im[kNb - f]}};
+}
+
+int64_t weight_of(const uint16_t r[256], int f) {
+  f &= kNb - 1;
+  if (f > 256) f = kNb - f;
+  return f == 256 ? 0 : r[f];
+}
+
+int nu(int f) { return f < 256 ? f : f - kNb; }
+
+}  // namespace
+
+std::vector<ModeSums> block_sums(const Spectrum& y, const uint16_t r[256], int num_ch) {
+  const int spacing = kNb / num_ch;
+  std::vector<ModeSums> out(num_ch / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
+  for (int k = 1; k <= num_ch / 2; ++k) {
+    ModeSums& m = out[k - 1];
+    for (int f = 0; f < kNb; ++f) {
+      const int g = (f + k * spacing) & (kNb - 1);
+      if (masked(f, num_ch) || masked(g, num_ch)) continue;
+      const Bin yf = bin_of(y, f);
+      const Bin yg = bin_of(y, g);
+      const int64_t cre = yg.re * yf.re + yg.im * yf.im;
+      const int64_t cim = yg.im * yf.re - yg.re * yf.im;
+      const int64_t q = yf.re * yf.re + yf.im * yf.im;
+      const int64_t rg = weight_of(r, g);
+      const int64_t ure = (rg * cre) >> 16;
+      const int64_t uim = (rg * cim) >> 16;
+      const int64_t w = (rg * q) >> 16;
+      const int64_t v = nu(f);
+      m.ure += ure;
+      m.uim += uim;
+      m.vre += v * ure;
+      m.vim += v * uim;
+      m.s0 += w;
+      m.s1 += v * w;
+      m.s2 += v * v * w;
+    }
+  }
+  return out;
+}
+
+// power
+
+uint32_t power(const Spectrum& y, int f) {
+  const int64_t re = y.re[f];
+  const int64_t im = y.im[f];
+  return static_cast<uint32_t>(re * re + im * im);
+}
+
+void power_add(uint64_t p[256], const Spectrum& y) {
+  const uint64_t top = (uint64_t{1} << 48) - 1;
+  for (int f = 1; f < 256; ++f) {
+    const unsigned __int128 term = (static_cast<unsigned __int128>(power(y, f)) << (2 * y.exp)) >> 16;
+    const uint64_t add = term > top ? top : static_cast<uint64_t>(term);
+    const uint64_t sum = p[f] + add;
+    p[f] = sum > top ? top : sum;
+  }
+}
+
+// folding
+
+int64_t fold(int64_t acc, int64_t blk, int exp, bool* sat) {
+  return clamp64(i128{acc} + sh128(blk, 16 - 2 * exp), sat);
+}
+
+int64_t add_sat(int64_t a, int64_t b, bool* sat) { return clamp64(i128{a} + b, sat); }
+
+// weights
+
+void form_weights(const uint64_t p[256], int num_ch, int floor_log2, uint16_t r[256]) {
+  unsigned __int128 total = 0;
+  for (int f = 1; f < 256; ++f) {
+    if (!masked(f, num_ch)) total += p[f];
+  }
+  const unsigned __int128 shifted = total >> (8 + floor_log2);
+  const unsigned __int128 floor_level = shifted < 1 ? 1 : shifted;
+
+  r[0] = 0;
+  for (int f = 1; f < 256; ++f) {
+    if (masked(f, num_ch)) {
+      r[f] = 0;
+      continue;
+    }
+    const unsigned __int128 quotient = (floor_level << 16) / (p[f] + floor_level);
+    r[f] = static_cast<uint16_t>(quotient > kRmax ? kRmax : quotient);
+  }
+}
+
+// solve
+
+ModeEst solve_mode(const ModeSums& epoch, int hold_log2) {
+  ModeEst est{true, 0, 0, 0, 0};
+  const int64_t raw[7] = {epoch.ure, epoch.uim, epoch.vre, epoch.vim,
+                          epoch.s0,  epoch.s1,  epoch.s2};
+
+  // normalisation
+  uint64_t mx = 0;
+  for (int64_t v : raw) {
+    const uint64_t mag = v < 0 ? uint64_t{0} - static_cast<uint64_t>(v) : static_cast<uint64_t>(v);
+    mx |= mag;
+  }
+  if (mx == 0) return est;
+  const int ns = lo(mx) - 30;
+  int64_t n[7];
+  for (int i = 0; i < 7; ++i) n[i] = static_cast<int64_t>(sh128(raw[i], ns));
+  const int64_t ure = n[0];
+  const int64_t uim = n[1];
+  const int64_t vre = n[2];
+  const int64_t vim = n[3];
+  const int64_t s0 = n[4];
+  const int64_t s1 = n[5];
+  const int64_t s2 = n[6];
+
+  // hold test
+  if (s0 <= 0 || s2 <= 0) return est;
+  const int64_t dd = s0 * s2;
+  const int64_t det = dd - s1 * s1;
+  if (det <= 0) return est;
+  if (lo(static_cast<uint64_t>(det)) + hold_log2 < lo(static_cast<uint64_t>(dd))) return est;
+
+  // mode estimates
+  const int ed = lo(static_cast<uint64_t>(det));
+  const int64_t rd = rec(norm(det));
+  const i128 nare = i128{s2} * ure - i128{s1} * vre;
+  const i128 naim = i128{s2} * uim - i128{s1} * vim;
+  const i128 nbre = i128{s0} * vre - i128{s1} * ure;
+  const i128 nbim = i128{s0} * vim - i128{s1} * uim;
+  auto mag = [](i128 v) { return v < 0 ? -v : v; };
+  auto exponent = [&](i128 a, i128 b) {
+    i128 m = mag(a) > mag(b) ? mag(a) : mag(b);
+    if (m < 1) m = 1;
+    return lo(static_cast<uint64_t>(m)) - 23;
+  };
+  const int ea = exponent(nare, naim);
+  const int eb = exponent(nbre, nbim);
+  const int ka = 24 + ed - ea - 28;
+  const int kb = 24 + ed - eb - 34;
+  auto scaled = [&](i128 num, int e, int k) {
+    const i128 prod = sh128(num, e) * rd;
+    if (k <= 0) return sat32(sh128(prod, k));
+    return sat32(sh128(prod + (i128{1} << (k - 1)), k));
+  };
+  est.held = false;
+  est.are = scaled(nare, ea, ka);
+  est.aim = scaled(naim, ea, ka);
+  est.bre = scaled(nbre, eb, kb);
+  est.bim = scaled(nbim, eb, kb);
+  return est;
+}
+
+// inverse mode DFT
+
+void channel_estimates(const std::vector<ModeEst>& modes, int num_ch, int64_t ge[], int64_t te[]) {
+  const int half = num_ch / 2;
+  for (int c = 0; c < num_ch; ++c) {
+    int64_t gsum = 0;
+    int64_t tsum = 0;
+    for (int k = 1; k <= half; ++k) {
+      const ModeEst& m = modes[k - 1];
+      if (m.held) continue;
+      const int i = (k * c % num_ch) * 16 / num_ch;
+      const int64_t mult = k < half ? 2 : 1;
+      gsum += mult * (m.are * cw(i) - m.aim * sw(i));
+      tsum += mult * (m.bre * sw(i) + m.bim * cw(i));
+    }
+    ge[c] = rnd(gsum, 14);
+    te[c] = rnd(rnd(tsum, 14) * 20861, 16);
+  }
+}
+
+}  // namespace spectral
+
+}  // namespace tic

@@ -1,0 +1,670 @@
+#include <cinttypes>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtic_loop_solve.h"
+#include "port_bits.h"
+#include "tic_model_spectral.h"
+#include "unit_bench.h"
+#include "verilated.h"
+
+#ifndef NUM_CH
+#error "NUM_CH must be defined"
+#endif
+
+namespace {
+
+namespace sp = tic::spectral;
+
+constexpr int kModes = NUM_CH / 2;
+constexpr int kSums = 7;
+constexpr int kGeW = 37;
+constexpr int kTeW = 35;
+constexpr int kHoldMax = 63;
+constexpr int64_t kSat32 = 2147483647;
+constexpr long kTimeout = 20000;
+
+// weight floor of the realistic traffic, and how close its estimates must come to the injected
+// residuals, as a fraction of the largest one
+// a skew residual also moves the gain estimate and the other way round, so each bound has a
+// share of the other residual
+constexpr int kFloorLog2 = 12;
+constexpr double kGainRecovery = 0.10;
+constexpr double kSkewRecovery = 0.30;
+constexpr double kSkewIntoGain = 1.0;
+constexpr double kGainIntoSkew = 0.05;
+
+// cycles from the start pulse to the done pulse, from the phase lengths of the engine
+long expected_cycles() {
+  const long mode = 9 + 1 + 9 + 33 + 9 + (4 * NUM_CH + 4);
+  return 1 + kModes * mode + NUM_CH + (2 * NUM_CH + 4);
+}
+
+int64_t* field(sp::ModeSums& m, int sel) {
+  int64_t* f[kSums] = {&m.ure, &m.uim, &m.vre, &m.vim, &m.s0, &m.s1, &m.s2};
+  return f[sel];
+}
+
+struct Result {
+  int64_t ge[NUM_CH];
+  int64_t te[NUM_CH];
+  unsigned held;
+  bool update;
+};
+
+Result model_solve(const std::vector<sp::ModeSums>& sums, int hold) {
+  std::vector<sp::ModeEst> est;
+  Result r{};
+  for (int k = 0; k < kModes; ++k) {
+    est.push_back(sp::solve_mode(sums[k], hold));
+    if (est.back().held) r.held |= 1u << k;
+  }
+  sp::channel_estimates(est, NUM_CH, r.ge, r.te);
+  r.update = r.held != (1u << kModes) - 1;
+  return r;
+}
+
+// the same fit in long double, gain in 2^-28 and skew in 2^-26 sample period, with a bound on
+// the error of the integer solve: each of the seven sums loses less than one unit when it is
+// normalised to 32 bits, and the mantissas and the reciprocal add a few parts in 2^23
+struct DoubleSolve {
+  long double ge[NUM_CH];
+  long double te[NUM_CH];
+  long double ge_tol[NUM_CH];
+  long double te_tol[NUM_CH];
+};
+
+DoubleSolve double_solve(const std::vector<sp::ModeSums>& sums, unsigned held) {
+  using cplx = std::complex<long double>;
+  const long double pi = std::acos(-1.0L);
+  DoubleSolve d{};
+  for (int c = 0; c < NUM_CH; ++c) {
+    d.ge_tol[c] = 2;
+    d.te_tol[c] = 2;
+  }
+  for (int k = 1; k <= kModes; ++k) {
+    if (held & (1u << (k - 1))) continue;
+    const sp::ModeSums& m = sums[k - 1];
+    uint64_t mx = 0;
+    for (int64_t v : {m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2}) {
+      mx |= v < 0 ? uint64_t{0} - static_cast<uint64_t>(v) : static_cast<uint64_t>(v);
+    }
+    const int ns = sp::lo(mx) - 30;
+    auto n = [&](int64_t v) { return std::ldexp(static_cast<long double>(v), -ns); };
+    const long double s0 = n(m.s0), s1 = n(m.s1), s2 = n(m.s2);
+    const cplx u(n(m.ure), n(m.uim)), v(n(m.vre), n(m.vim));
+    const long double det = s0 * s2 - s1 * s1;
+    const cplx a = (s2 * u - s1 * v) / det;
+    const cplx beta = (s0 * v - s1 * u) / det;
+    const long double side = std::fabs(u.real()) + std::fabs(u.imag()) + std::fabs(v.real()) +
+                             std::fabs(v.imag());
+    const long double ddet = s0 + s2 + 2 * std::fabs(s1);
+    const long double ea = (s2 + std::fabs(s1) + side + std::abs(a) * ddet) / det +
+                           std::ldexp(std::abs(a), -20);
+    const long double eb = (s0 + std::fabs(s1) + side + std::abs(beta) * ddet) / det +
+                           std::ldexp(std::abs(beta), -20);
+    const long double mult = k < kModes ? 2 : 1;
+    for (int c = 0; c < NUM_CH; ++c) {
+      const cplx rot = std::polar(1.0L, 2 * pi * k * c / NUM_CH);
+      d.ge[c] += mult * std::real(a * rot) * std::ldexp(1.0L, 28);
+      d.te[c] += mult * std::imag(beta * rot) * (256 / pi) * std::ldexp(1.0L, 26);
+      d.ge_tol[c] += mult * 2 * (ea * std::ldexp(1.0L, 28) + 1);
+      d.te_tol[c] += mult * 2 * (eb * (256 / pi) * std::ldexp(1.0L, 26) + 1);
+    }
+  }
+  return d;
+}
+
+class Bench : public UnitBench<Vtic_loop_solve> {
+ public:
+  explicit Bench(uint32_t seed) : UnitBench(seed), sums_(kModes) {
+    dut_->i_clk = 0;
+    dut_->i_rst_n = 0;
+    dut_->i_start = 0;
+    dut_->i_hold_log2 = 0;
+    dut_->i_sum_data = 0;
+    dut_->eval();
+  }
+
+  void begin(const std::string& name) {
+    open_case(name);
+    checks_ = 0;
+    reset();
+  }
+
+  bool end() {
+    if (checks_ == 0) error("no check was made");
+    const bool ok = errors_ == 0;
+    std::printf("%s %s (%ld checks)\n", ok ? "PASS" : "FAIL", case_name().c_str(), checks_);
+    return ok;
+  }
+
+  void reset() {
+    dut_->i_rst_n = 0;
+    dut_->i_start = 0;
+    for (int i = 0; i < 4; ++i) step();
+    dut_->i_rst_n = 1;
+    step();
+  }
+
+  // one clock, answering the read port one cycle after the request
+  void step() {
+    dut_->i_clk = 0;
+    dut_->eval();
+    const bool rd = dut_->o_sum_rd;
+    const int mode = dut_->o_sum_mode;
+    const int sel = dut_->o_sum_sel;
+    if (rd) {
+      if (!dut_->o_busy) error("sum read while idle");
+      if (mode >= kModes || sel >= kSums) {
+        error("read of mode %d sum %d", mode, sel);
+      } else {
+        ++reads_[mode][sel];
+      }
+    }
+    dut_->i_clk = 1;
+    dut_->eval();
+    ++cycle_;
+    // a cycle without a read gets noise, so that stale data is never mistaken for an answer
+    if (rd && mode < kModes && sel < kSums) {
+      dut_->i_sum_data = static_cast<uint64_t>(*field(sums_[mode], sel));
+    } else {
+      dut_->i_sum_data = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+    }
+  }
+
+  std::vector<sp::ModeSums>& sums() { return sums_; }
+
+  // a start pulse and the wait for done; false when done never came
+  bool run(int hold) {
+    for (auto& m : reads_) {
+      for (auto& n : m) n = 0;
+    }
+    dut_->i_start = 1;
+    dut_->i_hold_log2 = hold;
+    step();
+    dut_->i_start = 0;
+    dut_->i_hold_log2 = rng_() % 64;
+    long cycles = 1;
+    while (!dut_->o_done) {
+      if (!dut_->o_busy) {
+        error("busy fell without done");
+        return false;
+      }
+      if (cycles > kTimeout) {
+        error("no done");
+        return false;
+      }
+      step();
+      ++cycles;
+    }
+    check(cycles == expected_cycles(), "run took %ld cycles, expected %ld", cycles,
+          expected_cycles());
+    for (int k = 0; k < kModes; ++k) {
+      for (int s = 0; s < kSums; ++s) {
+        check(reads_[k][s] == 2, "mode %d sum %d read %d times", k, s, reads_[k][s]);
+      }
+    }
+    return true;
+  }
+
+  Result result() const {
+    Result r{};
+    for (int c = 0; c < NUM_CH; ++c) {
+      r.ge[c] = sign_extend(get_bits(dut_->o_ge, c * kGeW, kGeW), kGeW);
+      r.te[c] = sign_extend(get_bits(dut_->o_te, c * kTeW, kTeW), kTeW);
+    }
+    r.held = dut_->o_held;
+    r.update = dut_->o_update;
+    return r;
+  }
+
+  // runs the engine on the current sums and compares it with the model
+  bool solve_and_compare(int hold, Result* out = nullptr) {
+    if (!run(hold)) return false;
+    const Result want = model_solve(sums_, hold);
+    const Result got = result();
+    bool ok = check(got.held == want.held, "held %x, model %x", got.held, want.held);
+    ok &= check(got.update == want.update, "update %d, model %d", got.update, want.update);
+    for (int c = 0; c < NUM_CH; ++c) {
+      ok &= check(got.ge[c] == want.ge[c], "ge[%d] %" PRId64 ", model %" PRId64, c, got.ge[c],
+                  want.ge[c]);
+      ok &= check(got.te[c] == want.te[c], "te[%d] %" PRId64 ", model %" PRId64, c, got.te[c],
+                  want.te[c]);
+    }
+    if (!ok) dump(hold);
+    if (out) *out = got;
+    return ok;
+  }
+
+  bool check(bool cond, const char* format, ...) __attribute__((format(printf, 3, 4))) {
+    ++checks_;
+    if (cond) return true;
+    char text[512];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    error("%s", text);
+    return false;
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; ++i) step();
+  }
+
+ private:
+  void dump(int hold) {
+    if (errors_ > 8) return;
+    std::printf("    hold_log2 %d\n", hold);
+    for (int k = 0; k < kModes; ++k) {
+      const sp::ModeSums& m = sums_[k];
+      std::printf("    mode %d: %" PRId64 " %" PRId64 " %" PRId64 " %" PRId64 " %" PRId64
+                  " %" PRId64 " %" PRId64 "\n",
+                  k + 1, m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2);
+    }
+  }
+
+  std::vector<sp::ModeSums> sums_;
+  int reads_[kModes][kSums] = {};
+  long checks_ = 0;
+};
+
+using Case = std::function<bool(Bench&)>;
+
+// a value of random bit length and sign over the whole 64-bit range
+int64_t random_wide(std::mt19937& rng) {
+  const int bits = rng() % 65;
+  if (bits == 0) return 0;
+  const uint64_t raw = (static_cast<uint64_t>(rng()) << 32) | rng();
+  if (bits == 64) return static_cast<int64_t>(raw);
+  const uint64_t mag = (raw & ((uint64_t{1} << (bits - 1)) - 1)) | (uint64_t{1} << (bits - 1));
+  if (rng() % 2) return -static_cast<int64_t>(mag);
+  return static_cast<int64_t>(mag);
+}
+
+int64_t scaled(std::mt19937& rng, int exp) {
+  std::uniform_real_distribution<double> unit(-1.0, 1.0);
+  return static_cast<int64_t>(std::ldexp(unit(rng), exp));
+}
+
+// a well-posed mode at a random scale, with numerators far above or below it at times
+sp::ModeSums random_solvable(std::mt19937& rng) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const int e = 2 + rng() % 60;
+  sp::ModeSums m{};
+  const double s0 = std::ldexp(0.25 + 0.75 * unit(rng), e);
+  const double s2 = std::ldexp(0.25 + 0.75 * unit(rng), e);
+  const double rho = 2 * unit(rng) - 1;
+  m.s0 = static_cast<int64_t>(s0);
+  m.s2 = static_cast<int64_t>(s2);
+  m.s1 = static_cast<int64_t>(rho * std::sqrt(s0 * s2));
+  const int eu = std::min(62, std::max(0, e - 40 + static_cast<int>(rng() % 60)));
+  m.ure = scaled(rng, eu);
+  m.uim = scaled(rng, eu);
+  m.vre = scaled(rng, eu);
+  m.vim = scaled(rng, eu);
+  return m;
+}
+
+bool random_full(Bench& tb) {
+  tb.begin("random_full");
+  for (int run = 0; run < 300; ++run) {
+    for (auto& m : tb.sums()) {
+      for (int s = 0; s < kSums; ++s) *field(m, s) = random_wide(tb.rng());
+      if (tb.rng()() % 8 == 0) *field(m, tb.rng()() % kSums) = INT64_MIN;
+      if (tb.rng()() % 8 == 0) *field(m, tb.rng()() % kSums) = INT64_MAX;
+    }
+    tb.solve_and_compare(tb.rng()() % (kHoldMax + 1));
+  }
+  return tb.end();
+}
+
+bool random_posed(Bench& tb) {
+  tb.begin("random_posed");
+  int updated = 0;
+  for (int run = 0; run < 300; ++run) {
+    for (auto& m : tb.sums()) m = random_solvable(tb.rng());
+    Result r;
+    if (tb.solve_and_compare(run % 2 ? kHoldMax : 4 + tb.rng()() % 30, &r) && r.update) ++updated;
+  }
+  tb.check(updated > 200, "only %d runs gave an update", updated);
+  return tb.end();
+}
+
+// held modes of every kind, each built so that the bench knows the verdict
+enum HoldKind {
+  kZero,
+  kS0Zero,
+  kS0Negative,
+  kS2Negative,
+  kDetZero,
+  kDetNegative,
+  kEdgeKept,
+  kEdgeHeld,
+  kKinds
+};
+
+sp::ModeSums held_mode(std::mt19937& rng, HoldKind kind, int hold, bool* held) {
+  sp::ModeSums m = random_solvable(rng);
+  *held = true;
+  switch (kind) {
+    case kZero:
+      m = sp::ModeSums{};
+      break;
+    case kS0Zero:
+      m.s0 = 0;
+      break;
+    case kS0Negative:
+      m.s0 = -1 - static_cast<int64_t>(rng() % 1000);
+      break;
+    case kS2Negative:
+      m.s2 = -(int64_t{1} << (rng() % 63));
+      break;
+    case kDetZero: {
+      const int e = rng() % 62;
+      m.s0 = m.s1 = m.s2 = int64_t{1} << e;
+      if (rng() % 2) m.s1 = -m.s1;
+      break;
+    }
+    case kDetNegative:
+      m.s0 = 1000003;
+      m.s2 = 999999;
+      m.s1 = 1000002;
+      break;
+    case kEdgeKept:
+    case kEdgeHeld: {
+      // the largest sum has its leading one at bit 30, so the normalisation shift is zero
+      const int64_t s0 = int64_t{1} << 30;
+      const int64_t s2 = s0 + static_cast<int64_t>(rng() % (1 << 29));
+      const int64_t d = s0 * s2;
+      const int lo_d = sp::lo(static_cast<uint64_t>(d));
+      const int target = kind == kEdgeKept ? lo_d - hold : lo_d - hold - 1;
+      const int64_t want = 3 * (int64_t{1} << (target - 1));
+      const int64_t s1 = static_cast<int64_t>(std::sqrt(static_cast<long double>(d - want)));
+      m.s0 = s0;
+      m.s2 = s2;
+      m.s1 = rng() % 2 ? s1 : -s1;
+      m.ure = m.uim = m.vre = m.vim = 12345;
+      const int64_t det = d - s1 * s1;
+      if (sp::lo(static_cast<uint64_t>(det)) != target) std::printf("  edge case misbuilt\n");
+      *held = kind == kEdgeHeld;
+      break;
+    }
+    default:
+      break;
+  }
+  return m;
+}
+
+bool hold_kinds(Bench& tb) {
+  tb.begin("hold_kinds");
+  for (int run = 0; run < 16 * kKinds; ++run) {
+    const int hold = 1 + tb.rng()() % 24;
+    unsigned want = 0;
+    for (int k = 0; k < kModes; ++k) {
+      bool held = false;
+      const HoldKind kind = static_cast<HoldKind>((run + k) % kKinds);
+      tb.sums()[k] = held_mode(tb.rng(), kind, hold, &held);
+      if (k % 2 == 1 && kind != kEdgeKept && kind != kEdgeHeld) {
+        tb.sums()[k] = random_solvable(tb.rng());
+        tb.sums()[k].s0 = tb.sums()[k].s2 = int64_t{1} << 40;
+        tb.sums()[k].s1 = 0;
+        held = false;
+      }
+      if (held) want |= 1u << k;
+    }
+    Result r;
+    tb.solve_and_compare(hold, &r);
+    tb.check(r.held == want, "held %x, built %x", r.held, want);
+    tb.check(r.update == (want != (1u << kModes) - 1), "update %d with held %x", r.update, want);
+    for (int k = 0; k < kModes; ++k) {
+      if (!(want >> k & 1)) continue;
+      // a held mode adds nothing, so a run with every mode held gives zero estimates
+      if (want == (1u << kModes) - 1) {
+        for (int c = 0; c < NUM_CH; ++c) {
+          tb.check(r.ge[c] == 0 && r.te[c] == 0, "nonzero estimate of channel %d", c);
+        }
+      }
+    }
+  }
+
+  // every mode held
+  for (auto& m : tb.sums()) m = sp::ModeSums{};
+  Result r;
+  tb.solve_and_compare(8, &r);
+  tb.check(r.held == (1u << kModes) - 1 && !r.update, "all-zero sums not held");
+  for (int c = 0; c < NUM_CH; ++c) tb.check(r.ge[c] == 0 && r.te[c] == 0, "estimate not zero");
+  return tb.end();
+}
+
+// numerators far above the diagonal drive A and B into saturation
+bool saturation(Bench& tb) {
+  tb.begin("saturation");
+  int sat_seen = 0;
+  int64_t ge_peak = 0;
+  int64_t te_peak = 0;
+  for (int run = 0; run < 200; ++run) {
+    const int sign = run % 4;
+    for (auto& m : tb.sums()) {
+      const int e = 1 + tb.rng()() % 30;
+      m.s0 = int64_t{1} << e;
+      m.s2 = int64_t{1} << e;
+      m.s1 = run % 3 == 0 ? 0 : static_cast<int64_t>(tb.rng()() % (1u << (e > 1 ? e - 1 : 1)));
+      const int64_t big = run % 5 == 0 ? INT64_MAX : int64_t{1} << (40 + tb.rng()() % 23);
+      m.ure = sign & 1 ? -big : big;
+      m.uim = run % 7 == 0 ? INT64_MIN : (sign & 2 ? big : -big);
+      m.vre = sign & 2 ? -big : big;
+      m.vim = run % 6 == 0 ? 0 : big;
+      if (run % 10 == 9) m = random_solvable(tb.rng());
+    }
+    for (const auto& m : tb.sums()) {
+      const sp::ModeEst est = sp::solve_mode(m, 40);
+      if (!est.held && (std::llabs(est.are) == kSat32 || std::llabs(est.bre) == kSat32 ||
+                        est.are == -kSat32 - 1 || est.bim == -kSat32 - 1)) {
+        ++sat_seen;
+      }
+    }
+    Result r;
+    tb.solve_and_compare(40, &r);
+    for (int c = 0; c < NUM_CH; ++c) {
+      ge_peak = std::max<int64_t>(ge_peak, std::llabs(r.ge[c]));
+      te_peak = std::max<int64_t>(te_peak, std::llabs(r.te[c]));
+    }
+  }
+  tb.check(sat_seen > 20 * kModes, "saturation reached in only %d modes", sat_seen);
+  // with every mode at the rail a channel estimate reaches (M - 1) 2^31, and te 1/pi of that
+  const double rail = std::ldexp(NUM_CH - 1.0, 31);
+  tb.check(ge_peak >= rail / 2, "ge peaked at %" PRId64, ge_peak);
+  tb.check(te_peak >= rail / (2 * std::acos(-1.0)), "te peaked at %" PRId64, te_peak);
+  return tb.end();
+}
+
+// synthetic traffic with known gain and skew residuals per channel
+struct Tone {
+  double freq;
+  double amp;
+  double phase;
+};
+
+struct Traffic {
+  std::vector<Tone> tones;
+  double gain[NUM_CH];
+  double skew[NUM_CH];
+};
+
+void capture(const Traffic& t, int64_t start, int32_t s[sp::kNb]) {
+  const double pi = std::acos(-1.0);
+  for (int n = 0; n < sp::kNb; ++n) {
+    const int c = n % NUM_CH;
+    const double time = static_cast<double>(start + n) + t.skew[c];
+    double v = 0;
+    for (const Tone& tone : t.tones) v += tone.amp * std::cos(2 * pi * tone.freq * time + tone.phase);
+    v *= 1 + t.gain[c];
+    const double q = std::round(v);
+    s[n] = static_cast<int32_t>(std::max(-4096.0, std::min(4095.0, q)));
+  }
+}
+
+// one epoch through the model: P over 16 blocks, the weights, then the sums of the epoch
+std::vector<sp::ModeSums> epoch_sums(const Traffic& t, int blocks, int floor_log2,
+                                     std::mt19937& rng) {
+  static uint64_t p[256];
+  uint16_t r[256];
+  int32_t s[sp::kNb];
+  for (auto& v : p) v = 0;
+  int64_t start = static_cast<int64_t>(rng() % 4096) * 16;
+  for (int b = 0; b < 16; ++b, start += 2048 * 16) {
+    capture(t, start, s);
+    sp::power_add(p, sp::transform(s));
+  }
+  sp::form_weights(p, NUM_CH, floor_log2, r);
+  std::vector<sp::ModeSums> sums(kModes, sp::ModeSums{});
+  bool sat = false;
+  for (int b = 0; b < blocks; ++b, start += 2048 * 16) {
+    capture(t, start, s);
+    const sp::Spectrum y = sp::transform(s);
+    const std::vector<sp::ModeSums> blk = sp::block_sums(y, r, NUM_CH);
+    for (int k = 0; k < kModes; ++k) {
+      sp::ModeSums& e = sums[k];
+      sp::ModeSums b2 = blk[k];
+      for (int f = 0; f < kSums; ++f) *field(e, f) = sp::fold(*field(e, f), *field(b2, f), y.exp, &sat);
+    }
+  }
+  return sums;
+}
+
+Traffic make_traffic(std::mt19937& rng, double gain_amp, double skew_amp, double lo_freq,
+                     double hi_freq, double rms) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  Traffic t;
+  const int count = 96;
+  for (int i = 0; i < count; ++i) {
+    const double f = lo_freq + (hi_freq - lo_freq) * unit(rng);
+    t.tones.push_back({f, rms * std::sqrt(2.0 / count), 2 * std::acos(-1.0) * unit(rng)});
+  }
+  for (int c = 0; c < NUM_CH; ++c) {
+    t.gain[c] = gain_amp * (2 * unit(rng) - 1);
+    t.skew[c] = skew_amp * (2 * unit(rng) - 1);
+  }
+  return t;
+}
+
+// residuals of the traffic without their channel mean, in the units of ge and te
+void truth(const Traffic& t, double ge[], double te[]) {
+  double gm = 0;
+  double tm = 0;
+  for (int c = 0; c < NUM_CH; ++c) {
+    gm += t.gain[c] / NUM_CH;
+    tm += t.skew[c] / NUM_CH;
+  }
+  for (int c = 0; c < NUM_CH; ++c) {
+    ge[c] = std::ldexp(t.gain[c] - gm, 28);
+    te[c] = std::ldexp(t.skew[c] - tm, 26);
+  }
+}
+
+// bands in bins whose images, at every mode, land clear of the band and of its mirror
+struct Band {
+  int lo;
+  int hi;
+};
+constexpr Band kBands[2] = {NUM_CH == 4   ? Band{70, 120}
+                            : NUM_CH == 8 ? Band{70, 90}
+                                          : Band{52, 62},
+                            NUM_CH == 4   ? Band{150, 180}
+                            : NUM_CH == 8 ? Band{170, 185}
+                                          : Band{180, 190}};
+
+bool realistic(Bench& tb) {
+  tb.begin("realistic");
+  const double gain_amp = 0.01;
+  const double skew_amp = 0.005;
+  double worst_gain = 0;
+  double worst_skew = 0;
+  double worst_dbl = 0;
+  double worst_abs = 0;
+  for (int run = 0; run < 6; ++run) {
+    // a low and a high band, gain alone, skew alone and both, loud and quiet
+    const Band& band = kBands[run % 2];
+    const Traffic t = make_traffic(tb.rng(), run / 2 == 1 ? 0.0 : gain_amp,
+                                   run / 2 == 0 ? 0.0 : skew_amp, band.lo / 512.0,
+                                   band.hi / 512.0, run % 3 == 2 ? 100.0 : 600.0);
+    tb.sums() = epoch_sums(t, 32, kFloorLog2, tb.rng());
+    Result r;
+    if (!tb.solve_and_compare(12, &r)) continue;
+    tb.check(r.held == 0 && r.update, "a mode of broadband traffic held (%x)", r.held);
+
+    const DoubleSolve dbl = double_solve(tb.sums(), r.held);
+    double ge_true[NUM_CH];
+    double te_true[NUM_CH];
+    double ge_scale = 0;
+    double te_scale = 0;
+    truth(t, ge_true, te_true);
+    for (int c = 0; c < NUM_CH; ++c) {
+      ge_scale = std::max(ge_scale, std::fabs(ge_true[c]));
+      te_scale = std::max(te_scale, std::fabs(te_true[c]));
+    }
+    for (int c = 0; c < NUM_CH; ++c) {
+      // the integer solve against the same fit in long double
+      const long double dg = std::fabs(r.ge[c] - dbl.ge[c]);
+      const long double dt = std::fabs(r.te[c] - dbl.te[c]);
+      worst_dbl = std::max({worst_dbl, static_cast<double>(dg / dbl.ge_tol[c]),
+                            static_cast<double>(dt / dbl.te_tol[c])});
+      worst_abs = std::max({worst_abs, static_cast<double>(dg), static_cast<double>(dt)});
+      tb.check(dg <= dbl.ge_tol[c], "ge[%d] %" PRId64 ", double %.1Lf, bound %.1Lf", c, r.ge[c],
+               dbl.ge[c], dbl.ge_tol[c]);
+      tb.check(dt <= dbl.te_tol[c], "te[%d] %" PRId64 ", double %.1Lf, bound %.1Lf", c, r.te[c],
+               dbl.te[c], dbl.te_tol[c]);
+      // the residuals put into the traffic, within the bias of the fit itself
+      const double eg = std::fabs(r.ge[c] - ge_true[c]);
+      const double et = std::fabs(r.te[c] - te_true[c]);
+      const double gain_bound = kGainRecovery * ge_scale + kSkewIntoGain * te_scale + 64;
+      const double skew_bound = kSkewRecovery * te_scale + kGainIntoSkew * ge_scale + 64;
+      worst_gain = std::max(worst_gain, eg / gain_bound);
+      worst_skew = std::max(worst_skew, et / skew_bound);
+      tb.check(eg < gain_bound, "ge[%d] %" PRId64 ", injected %.0f", c, r.ge[c], ge_true[c]);
+      tb.check(et < skew_bound, "te[%d] %" PRId64 ", injected %.0f", c, r.te[c], te_true[c]);
+    }
+  }
+  std::printf("  realistic: worst error %.3f (gain) and %.3f (skew) of the bound against the "
+              "injected residuals, %.3f of the bound (%.0f units) against the double solve\n",
+              worst_gain, worst_skew, worst_dbl, worst_abs);
+  return tb.end();
+}
+
+// fixed run length, back-to-back runs, results held while idle and a reset mid-run
+bool protocol(Bench& tb) {
+  tb.begin("protocol");
+  for (auto& m : tb.sums()) m = random_solvable(tb.rng());
+  tb.solve_and_compare(20);
+  tb.solve_and_compare(20);
+  Result first = tb.result();
+  tb.idle(50);
+  Result later = tb.result();
+  for (int c = 0; c < NUM_CH; ++c) {
+    tb.check(first.ge[c] == later.ge[c] && first.te[c] == later.te[c], "result moved while idle");
+  }
+  for (auto& m : tb.sums()) m = random_solvable(tb.rng());
+  tb.solve_and_compare(5);
+  tb.reset();
+  tb.check(tb.result().held == 0 && !tb.result().update, "held or update set after reset");
+  tb.solve_and_compare(kHoldMax);
+  return tb.end();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench tb(static_cast<uint32_t>(seed_plusarg()));
+  const std::vector<Case> cases = {protocol, random_full, random_posed, hold_kinds, saturation,
+                                   realistic};
+  return run_cases(tb, cases);
+}
