@@ -141,11 +141,6 @@ module tic_loop_solve
     return MAN_W'(wide >>> lead);
   endfunction
 
-  // the leading one is forced so that a held mode still hands the divider a legal denominator
-  function automatic logic [REC_W-1:0] normalise(input prod_t value, input logic [LEAD_W-1:0] lead);
-    return REC_W'(mantissa(value, lead)) | (REC_W'(1) << (REC_W - 1));
-  endfunction
-
   function automatic shift_t clamp_shift(input shift_t value);
     if (value < shift_t'(K_MIN)) begin
       return shift_t'(K_MIN);
@@ -201,7 +196,7 @@ module tic_loop_solve
   logic        [    PROD_W-1:0] mx_r;
   logic        [    LEAD_W-1:0] mx_lead_r;
   logic                         mx_zero_r;
-  logic signed [    NORM_W-1:0] norm_r      [  EST_SUMS];
+  logic signed [    NORM_W-1:0] norm_r        [  EST_SUMS];
 
   // multiplier issue and tags
   logic                         issue_valid;
@@ -210,8 +205,8 @@ module tic_loop_solve
   logic signed [      OP_W-1:0] operand_a;
   logic signed [      OP_W-1:0] operand_b;
   logic        [TAG_STAGES-1:0] tag_valid_r;
-  op_e                          tag_op_r    [TAG_STAGES];
-  logic        [      CH_W-1:0] tag_ch_r    [TAG_STAGES];
+  op_e                          tag_op_r      [TAG_STAGES];
+  logic        [      CH_W-1:0] tag_ch_r      [TAG_STAGES];
   prod_t                        prod;
   op_e                          prod_op;
   logic        [      CH_W-1:0] prod_ch;
@@ -220,7 +215,7 @@ module tic_loop_solve
   // determinant and numerators
   prod_t                        keep_r;
   prod_t                        d_r;
-  prod_t                        pair_r      [     PAIRS];
+  prod_t                        pair_r        [     PAIRS];
   logic                         pair_wr_r;
   logic        [           2:0] pair_idx_r;
   logic                         det_info_r;
@@ -237,7 +232,14 @@ module tic_loop_solve
   logic signed [     RND_W-1:0] half_a_r;
   logic signed [     RND_W-1:0] half_b_r;
   logic        [     MODES-1:0] held_r;
+  logic        [     MODES-1:0] held_out_r;
   logic                         update_r;
+
+  // one shifter for the determinant and the four numerators
+  logic        [           2:0] mantissa_pair;
+  logic        [    LEAD_W-1:0] mantissa_lead;
+  logic signed [     MAN_W-1:0] mantissa_out;
+  logic        [    PROD_W-1:0] pair_mag;
 
   // divider
   logic                         div_start;
@@ -247,15 +249,15 @@ module tic_loop_solve
 
   // mode estimates
   logic signed [     RND_W-1:0] rnd_r;
-  logic signed [      OP_W-1:0] ab_r        [      AB_N];
+  logic signed [      OP_W-1:0] ab_r          [      AB_N];
 
   // inverse mode dft
   logic        [      CH_W-1:0] idx_r;
   logic        [           3:0] tab_idx;
   logic signed [      OP_W-1:0] cos_term;
   logic signed [      OP_W-1:0] sin_term;
-  logic signed [     DFT_W-1:0] gsum_r      [    NUM_CH];
-  logic signed [     DFT_W-1:0] tsum_r      [    NUM_CH];
+  logic signed [     DFT_W-1:0] gsum_r        [    NUM_CH];
+  logic signed [     DFT_W-1:0] tsum_r        [    NUM_CH];
   logic        [   TE_LO_W-1:0] te_lo_r;
 
   // phase control
@@ -450,20 +452,8 @@ module tic_loop_solve
         operand_a = norm_r[SUM_S1];
         operand_b = norm_r[SUM_UIM];
       end
-      OP_ARE: begin
-        operand_a = OP_W'(mantissa(pair_r[PAIR_NARE], lead_a_r));
-        operand_b = OP_W'(div_quo);
-      end
-      OP_AIM: begin
-        operand_a = OP_W'(mantissa(pair_r[PAIR_NAIM], lead_a_r));
-        operand_b = OP_W'(div_quo);
-      end
-      OP_BRE: begin
-        operand_a = OP_W'(mantissa(pair_r[PAIR_NBRE], lead_b_r));
-        operand_b = OP_W'(div_quo);
-      end
-      OP_BIM: begin
-        operand_a = OP_W'(mantissa(pair_r[PAIR_NBIM], lead_b_r));
+      OP_ARE, OP_AIM, OP_BRE, OP_BIM: begin
+        operand_a = OP_W'(mantissa_out);
         operand_b = OP_W'(div_quo);
       end
       OP_GAIN_DFT: begin
@@ -563,9 +553,9 @@ module tic_loop_solve
       or_a_r <= PROD_W'(1);
       or_b_r <= PROD_W'(1);
     end else if (pair_wr_r && (pair_idx_r == 3'(PAIR_NARE) || pair_idx_r == 3'(PAIR_NAIM))) begin
-      or_a_r <= or_a_r | magnitude(pair_r[pair_idx_r]);
+      or_a_r <= or_a_r | pair_mag;
     end else if (pair_wr_r && (pair_idx_r == 3'(PAIR_NBRE) || pair_idx_r == 3'(PAIR_NBIM))) begin
-      or_b_r <= or_b_r | magnitude(pair_r[pair_idx_r]);
+      or_b_r <= or_b_r | pair_mag;
     end
 
     // shift amounts, settled long before the divider is done
@@ -583,28 +573,43 @@ module tic_loop_solve
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r   <= '0;
-      update_r <= 1'b0;
-    end else begin
-      if (det_info_r) begin
-        held_r[mode_r] <= held_now;
-      end
-      if (phase_r == PH_ROUND) begin
-        update_r <= held_r != '1;
-      end
+      held_out_r <= '0;
+      update_r   <= 1'b0;
+    end else if (phase_r == PH_ROUND) begin
+      held_out_r <= held_r;
+      update_r   <= held_r != '1;
     end
   end
 
-  // reciprocal of the normalised determinant
-  assign div_start = det_info_r;
+  always_ff @(posedge i_clk) begin
+    if (det_info_r) begin
+      held_r[mode_r] <= held_now;
+    end
+  end
 
+  // one shifter, the determinant during the products and the numerators at their issue
+  always_comb begin
+    mantissa_pair = 3'(PAIR_DET);
+    mantissa_lead = det_lead_r;
+    if (phase_r == PH_AB) begin
+      mantissa_pair = 3'(PAIR_NARE) + 3'(count_r[1:0]);
+      mantissa_lead = count_r[1] ? lead_b_r : lead_a_r;
+    end
+  end
+
+  assign mantissa_out = mantissa(pair_r[mantissa_pair], mantissa_lead);
+  assign pair_mag     = magnitude(pair_r[pair_idx_r]);
+  assign div_start    = det_info_r;
+
+  // reciprocal of the normalised determinant, whose leading one is forced so that a held mode
+  // still hands the divider a legal denominator
   tic_loop_recip #(
       .REC_W(REC_W)
   ) u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(div_start),
-      .i_den  (normalise(pair_r[PAIR_DET], det_lead_r)),
+      .i_den  (REC_W'(mantissa_out) | (REC_W'(1) << (REC_W - 1))),
       .o_busy (div_busy),
       .o_done (div_done),
       .o_quo  (div_quo)
@@ -670,7 +675,7 @@ module tic_loop_solve
 
   assign o_busy   = phase_r != PH_IDLE;
   assign o_done   = done_r;
-  assign o_held   = held_r;
+  assign o_held   = held_out_r;
   assign o_update = update_r;
 
 `ifndef SYNTHESIS
