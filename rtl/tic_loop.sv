@@ -3,30 +3,40 @@ module tic_loop
 #(
     parameter  int NUM_CH = 8,
     parameter  int DATA_W = 12,
-    localparam int CH_W   = $clog2(NUM_CH)
+    localparam int CH_W   = $clog2(NUM_CH),
+    localparam int MODES  = NUM_CH / 2,
+    localparam int MODE_W = MODES > 1 ? $clog2(MODES) : 1
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  loop_cfg_t                                      i_cfg,
-    input  logic      [             2:0]                   i_loop_en,
-    input  logic                                           i_verdict_valid,
-    input  logic                                           i_eligible,
-    input  logic      [      NUM_CH-1:0][       ACC_W-1:0] i_snap_s1,
-    input  logic      [      NUM_CH-1:0][       ACC_W-1:0] i_snap_s2,
-    input  logic      [      NUM_CH-1:0][       ACC_W-1:0] i_snap_x,
-    input  logic      [  WORD_CNT_W-1:0]                   i_snap_cnt,
-    input  logic      [      NUM_CH-1:0][ OFF_STATE_W-1:0] i_state_off,
-    input  logic      [      NUM_CH-1:0][GAIN_STATE_W-1:0] i_state_gain,
-    input  logic      [      NUM_CH-1:0][SKEW_STATE_W-1:0] i_state_skew,
-    output logic                                           o_loop_start,
-    output logic                                           o_loop_done,
-    output logic                                           o_shd_we,
-    output logic      [        CH_W-1:0]                   o_shd_ch,
-    output logic      [ OFF_STATE_W-1:0]                   o_shd_off,
-    output logic      [GAIN_STATE_W-1:0]                   o_shd_gain,
-    output logic      [SKEW_STATE_W-1:0]                   o_shd_skew,
-    output logic                                           o_converged,
-    output logic      [             2:0]                   o_clamp_hit
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  loop_cfg_t                                          i_cfg,
+    input  est_loop_cfg_t                                      i_est_cfg,
+    input  logic          [             2:0]                   i_loop_en,
+    input  logic                                               i_verdict_valid,
+    input  logic                                               i_eligible,
+    input  logic                                               i_epoch_end,
+    input  logic                                               i_cold_restart,
+    input  logic          [      NUM_CH-1:0][       ACC_W-1:0] i_snap_s1,
+    input  logic          [      NUM_CH-1:0][       ACC_W-1:0] i_snap_s2,
+    input  logic          [  WORD_CNT_W-1:0]                   i_snap_cnt,
+    input  logic          [      NUM_CH-1:0][ OFF_STATE_W-1:0] i_state_off,
+    input  logic          [      NUM_CH-1:0][GAIN_STATE_W-1:0] i_state_gain,
+    input  logic          [      NUM_CH-1:0][SKEW_STATE_W-1:0] i_state_skew,
+    output logic                                               o_sum_rd,
+    output logic          [      MODE_W-1:0]                   o_sum_mode,
+    output est_sum_e                                           o_sum_sel,
+    input  logic          [   EST_SUM_W-1:0]                   i_sum_data,
+    output logic                                               o_loop_start,
+    output logic                                               o_loop_done,
+    output logic                                               o_shd_we,
+    output logic          [        CH_W-1:0]                   o_shd_ch,
+    output logic          [ OFF_STATE_W-1:0]                   o_shd_off,
+    output logic          [GAIN_STATE_W-1:0]                   o_shd_gain,
+    output logic          [SKEW_STATE_W-1:0]                   o_shd_skew,
+    output logic                                               o_converged,
+    output logic          [             2:0]                   o_clamp_hit,
+    output logic                                               o_cold,
+    output logic          [       MODES-1:0]                   o_est_held
 );
 
   // arithmetic widths
@@ -34,35 +44,28 @@ module tic_loop
   localparam int MUL_W = 26;
   localparam int PROD_W = 2 * MUL_W;
   localparam int MEAN_W = 25;
-  localparam int NORM_W = 25;
-  localparam int POW_W = 51;
-  localparam int SUM_W = POW_W + CH_W;
-  localparam int Q_W = 48;
-  localparam int ERR_W = 27;
-  localparam int VAL_W = 26;
-  localparam int RUN_W = 30;
-  localparam int RUN_SUM_W = RUN_W + CH_W;
-  localparam int DEV_W = RUN_W + 1;
   localparam int OFF_STEP_W = 25;
   localparam int N_W = WORD_CNT_W + 2;
   localparam int EXP_W = 8;
   localparam int WIDE_W = 80;
   localparam int X_W = 32;
+  localparam int STEP_W = 31;
   localparam int GAIN_SUM_W = GAIN_STATE_W + CH_W;
   localparam int SKEW_SUM_W = SKEW_STATE_W + CH_W;
   localparam int CNT_W = 7;
   localparam int CONV_CNT_W = 8;
-  localparam int CYCLE_W = 10;
+  localparam int COLD_CNT_W = 8;
+  localparam int CYCLE_W = 11;
   localparam int UPD_STAGES = 6;
   localparam int NUM_PAR = 3;
 
   // fixed shifts of the estimates
   localparam int MEAN_SHIFT = 23;
-  localparam int GAIN_SHIFT = 19;
-  localparam int SPACING_SHIFT = 24;
-  localparam int POWER_BITS = 22;
-  localparam int VAL_SHIFT = 25;
   localparam int OFF_SHIFT = 21;
+
+  // an epoch run waits for the solve, whose length is fixed by NUM_CH
+  localparam int SOLVE_CYCLES = 1 + MODES * (65 + 4 * NUM_CH) + 3 * NUM_CH + 4;
+  localparam int RUN_CYCLES_MAX = LOOP_CYCLES_MAX + SOLVE_CYCLES;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [EXP_W-1:0] exp_t;
@@ -73,42 +76,19 @@ module tic_loop
   localparam x_t GAIN_LIM = x_t'(GAIN_CLAMP) <<< STATE_FRAC;
   localparam x_t SKEW_LIM = x_t'(SKEW_CLAMP) <<< STATE_FRAC;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     PH_IDLE,
     PH_START,
     PH_SCALARS,
     PH_SHIFTS,
     PH_RECIP_N,
     PH_MEANS,
-    PH_STATS,
-    PH_AVERAGE,
-    PH_POWER_EXP,
-    PH_POWER,
-    PH_DIFF,
-    PH_RECIP_P,
-    PH_RECIP_D,
-    PH_ESTIMATE,
-    PH_WAIT_D,
-    PH_RUNNING,
-    PH_RUN_MEAN,
+    PH_WAIT_SOLVE,
     PH_UPDATE,
     PH_MEAN_REMOVE,
     PH_WRITE,
     PH_FINISH
   } phase_e;
-
-  typedef enum logic [3:0] {
-    OP_MEAN,
-    OP_POWER,
-    OP_SQUARE,
-    OP_CROSS,
-    OP_NEIGHBOUR,
-    OP_PROD_Q,
-    OP_COV_P,
-    OP_COV_H,
-    OP_GAIN,
-    OP_SPACING
-  } op_e;
 
   function automatic wide_t shift_down(input wide_t value, input exp_t amount);
     if (amount >= 0) begin
@@ -149,8 +129,8 @@ module tic_loop
     return pos;
   endfunction
 
-  // the leading one is forced so that a void or degenerate window still hands the divider a
-  // legal denominator, and the quotient of such a window is never used
+  // the leading one is forced so that a void window still hands the divider a legal
+  // denominator, and the quotient of such a window is never used
   function automatic logic [REC_W-1:0] normalise(input wide_t value, input exp_t lead);
     return REC_W'(shift_down(value, lead - exp_t'(REC_W - 1))) | (REC_W'(1) << (REC_W - 1));
   endfunction
@@ -160,133 +140,120 @@ module tic_loop
   endfunction
 
   // sequencer
-  phase_e                         phase_r;
-  logic        [       CNT_W-1:0] count_r;
-  logic        [        CH_W-1:0] est_ch_r;
-  logic        [             1:0] est_sub_r;
-  loop_cfg_t                      cfg_r;
-  logic        [             2:0] en_r;
-  logic                           idle;
-  logic                           trigger;
-  logic        [       CNT_W-1:0] phase_ops;
-  logic                           issuing;
-  logic                           pipe_empty;
-  logic                           upd_empty;
+  phase_e                                       phase_r;
+  logic        [       CNT_W-1:0]               count_r;
+  loop_cfg_t                                    cfg_r;
+  logic        [             3:0]               kg_cold_r;
+  logic        [             3:0]               ks_cold_r;
+  logic        [  CONV_CNT_W-1:0]               conv_epochs_r;
+  logic        [             2:0]               loop_en_r;
+  logic        [             2:0]               en_r;
+  logic                                         epoch_r;
+  logic                                         cold_run_r;
+  logic                                         idle;
+  logic                                         trigger;
+  logic        [       CNT_W-1:0]               phase_ops;
+  logic                                         issuing;
+  logic                                         pipe_empty;
+  logic                                         upd_empty;
 
   // window scalars
-  logic        [         N_W-1:0] n_r;
-  logic        [       ACC_W-2:0] w2_r;
-  logic        [       ACC_W-2:0] s2_or;
-  exp_t                           exp_diff;
-  exp_t                           mean_exp;
-  exp_t                           en_exp_r;
-  exp_t                           l_exp_r;
-  logic                           par_r;
-  exp_t                           sa_r;
-  exp_t                           sb_r;
-  exp_t                           so_r;
-  logic                           void_r;
-  logic        [       REC_W-1:0] rn_r;
-  logic signed [       SUM_W-1:0] pow_sum_r;
-  logic signed [       SUM_W-1:0] cov_sum_r;
-  logic signed [       POW_W-1:0] pbar_r;
-  logic signed [       POW_W-1:0] cbar_r;
-  exp_t                           sc_r;
-  logic        [      NORM_W-1:0] pn_r;
-  logic signed [      NORM_W-1:0] cn_r;
-  logic signed [       MUL_W-1:0] dc_r;
-  logic                           gain_zero_r;
-  logic                           skew_zero_r;
-  logic        [       REC_W-1:0] rp_r;
-  logic        [         Q_W-1:0] q_r;
-  logic                           q_new_r;
-  exp_t                           ld_r;
-  logic        [       REC_W-1:0] rd_r;
-  logic                           rd_ready_r;
-  logic signed [       RUN_W-1:0] run_acc_r;
-  logic signed [   RUN_SUM_W-1:0] run_sum_r;
-  logic signed [       RUN_W-1:0] run_mean_r;
-  logic signed [  GAIN_SUM_W-1:0] gain_sum_r;
-  logic signed [  SKEW_SUM_W-1:0] skew_sum_r;
-  logic signed [GAIN_STATE_W-1:0] gain_mean_r;
-  logic signed [SKEW_STATE_W-1:0] skew_mean_r;
+  logic        [         N_W-1:0]               n_r;
+  logic        [       ACC_W-2:0]               w2_r;
+  logic        [       ACC_W-2:0]               s2_or;
+  exp_t                                         exp_diff;
+  exp_t                                         mean_exp;
+  exp_t                                         en_exp_r;
+  exp_t                                         l_exp_r;
+  exp_t                                         sa_r;
+  exp_t                                         so_r;
+  logic                                         void_r;
+  logic        [       REC_W-1:0]               rn_r;
+  logic signed [  GAIN_SUM_W-1:0]               gain_sum_r;
+  logic signed [  SKEW_SUM_W-1:0]               skew_sum_r;
+  logic signed [GAIN_STATE_W-1:0]               gain_mean_r;
+  logic signed [SKEW_STATE_W-1:0]               skew_mean_r;
 
   // per-channel results
-  logic signed [      MEAN_W-1:0] mean_r          [    NUM_CH];
-  logic signed [       POW_W-1:0] pow_r           [    NUM_CH];
-  logic signed [       POW_W-1:0] cov_r           [    NUM_CH];
-  logic signed [       ERR_W-1:0] gain_err_r      [    NUM_CH];
-  logic signed [       RUN_W-1:0] run_r           [    NUM_CH];
-  logic signed [ OFF_STATE_W-1:0] off_new_r       [    NUM_CH];
-  logic signed [GAIN_STATE_W-1:0] gain_new_r      [    NUM_CH];
-  logic signed [SKEW_STATE_W-1:0] skew_new_r      [    NUM_CH];
+  logic signed [      MEAN_W-1:0]               mean_r            [    NUM_CH];
+  logic signed [ OFF_STATE_W-1:0]               off_new_r         [    NUM_CH];
+  logic signed [GAIN_STATE_W-1:0]               gain_new_r        [    NUM_CH];
+  logic signed [SKEW_STATE_W-1:0]               skew_new_r        [    NUM_CH];
 
   // multiplier pipeline
-  logic                           issue_valid;
-  op_e                            issue_op;
-  logic        [        CH_W-1:0] issue_ch;
-  logic        [        CH_W-1:0] issue_next_ch;
-  logic signed [       MUL_W-1:0] operand_a;
-  logic signed [       MUL_W-1:0] operand_b;
-  logic                           mul_valid_r;
-  op_e                            mul_op_r;
-  logic        [        CH_W-1:0] mul_ch_r;
-  logic signed [       MUL_W-1:0] mul_a_r;
-  logic signed [       MUL_W-1:0] mul_b_r;
-  logic                           prod_valid_r;
-  op_e                            prod_op_r;
-  logic        [        CH_W-1:0] prod_ch_r;
-  logic signed [      PROD_W-1:0] prod_r;
-  wide_t                          product;
-  logic                           post_valid_r;
-  op_e                            post_op_r;
-  logic        [        CH_W-1:0] post_ch_r;
-  logic signed [       POW_W-1:0] post_r;
-  logic signed [       POW_W-1:0] acc_r;
-  logic                           sum_valid_r;
+  logic                                         issue_valid;
+  logic        [        CH_W-1:0]               issue_ch;
+  logic                                         mul_valid_r;
+  logic        [        CH_W-1:0]               mul_ch_r;
+  logic signed [       MUL_W-1:0]               mul_a_r;
+  logic signed [       MUL_W-1:0]               mul_b_r;
+  logic                                         prod_valid_r;
+  logic        [        CH_W-1:0]               prod_ch_r;
+  logic signed [      PROD_W-1:0]               prod_r;
 
   // divider
-  logic                           div_start;
-  logic        [       REC_W-1:0] div_den;
-  logic                           div_busy;
-  logic                           div_done;
-  logic        [       REC_W-1:0] div_quo;
+  logic                                         div_start;
+  logic                                         div_busy;
+  logic                                         div_done;
+  logic        [       REC_W-1:0]               div_quo;
+
+  // solve
+  logic                                         solve_start;
+  logic                                         solve_busy;
+  logic                                         solve_done;
+  logic                                         solve_done_r;
+  logic                                         solve_update;
+  logic        [      NUM_CH-1:0][EST_GE_W-1:0] solve_ge;
+  logic        [      NUM_CH-1:0][EST_TE_W-1:0] solve_te;
 
   // update pipeline
-  logic        [        CH_W-1:0] count_ch;
-  logic        [  UPD_STAGES-1:0] upd_valid_r;
-  logic        [        CH_W-1:0] upd_ch_r        [UPD_STAGES];
-  logic signed [  OFF_STEP_W-1:0] upd_off_step_r  [         2];
-  logic signed [       ERR_W-1:0] upd_gain_step_r [         2];
-  logic signed [       DEV_W-1:0] upd_dev_r;
-  logic signed [       DEV_W-1:0] upd_skew_step_r;
-  x_t                             upd_x1_r        [   NUM_PAR];
-  x_t                             upd_x1_hold_r   [   NUM_PAR];
-  x_t                             upd_leak_r      [   NUM_PAR];
-  x_t                             upd_x2_r        [   NUM_PAR];
-  x_t                             upd_x3_r        [   NUM_PAR];
-  logic        [     NUM_PAR-1:0] upd_hit_r;
-  logic        [     NUM_PAR-1:0] hit_acc_r;
-  x_t                             par_lim         [   NUM_PAR];
+  logic        [        CH_W-1:0]               count_ch;
+  logic        [             3:0]               gain_step_log2;
+  logic        [             3:0]               skew_step_log2;
+  logic        [  UPD_STAGES-1:0]               upd_valid_r;
+  logic        [        CH_W-1:0]               upd_ch_r          [UPD_STAGES];
+  logic signed [  OFF_STEP_W-1:0]               upd_off_step_r    [         2];
+  logic signed [      EST_GE_W:0]               upd_gain_rnd_r;
+  logic signed [      EST_TE_W:0]               upd_skew_rnd_r;
+  logic signed [      STEP_W-1:0]               upd_gain_step_r;
+  logic signed [      STEP_W-1:0]               upd_skew_step_r;
+  x_t                                           upd_x1_r          [   NUM_PAR];
+  x_t                                           upd_x1_hold_r     [   NUM_PAR];
+  x_t                                           upd_leak_r        [   NUM_PAR];
+  x_t                                           upd_x2_r          [   NUM_PAR];
+  x_t                                           upd_x3_r          [   NUM_PAR];
+  logic        [     NUM_PAR-1:0]               upd_hit_r;
+  logic        [     NUM_PAR-1:0]               hit_acc_r;
+  x_t                                           par_lim           [   NUM_PAR];
 
   // write stage
-  logic                           wr_valid_r;
-  logic        [        CH_W-1:0] wr_ch_r;
-  logic signed [ OFF_STATE_W-1:0] wr_off_r;
-  logic signed [GAIN_STATE_W-1:0] wr_gain_r;
-  logic signed [SKEW_STATE_W-1:0] wr_skew_r;
-  x_t                             wr_diff_r       [   NUM_PAR];
-  x_t                             old_off;
-  x_t                             old_gain;
-  x_t                             old_skew;
-  logic        [     NUM_PAR-1:0] par_quiet;
-  logic                           quiet_now;
-  logic                           quiet_acc_r;
-  logic        [  CONV_CNT_W-1:0] conv_cnt_r;
-  logic        [  CONV_CNT_W-1:0] conv_cnt_nxt;
-  logic                           converged_r;
-  logic        [     NUM_PAR-1:0] clamp_hit_r;
-  logic                           done_r;
+  logic                                         wr_valid_r;
+  logic        [        CH_W-1:0]               wr_ch_r;
+  logic signed [ OFF_STATE_W-1:0]               wr_off_r;
+  logic signed [GAIN_STATE_W-1:0]               wr_gain_r;
+  logic signed [SKEW_STATE_W-1:0]               wr_skew_r;
+  x_t                                           wr_diff_r         [   NUM_PAR];
+  x_t                                           old_off;
+  x_t                                           old_gain;
+  x_t                                           old_skew;
+
+  // convergence and step schedule
+  logic        [     NUM_PAR-1:0]               par_quiet;
+  logic                                         off_quiet_now;
+  logic                                         epoch_quiet_now;
+  logic                                         off_quiet_acc_r;
+  logic                                         epoch_quiet_acc_r;
+  logic        [  CONV_CNT_W-1:0]               conv_cnt_r;
+  logic        [  CONV_CNT_W-1:0]               conv_cnt_nxt;
+  logic        [  CONV_CNT_W-1:0]               epoch_cnt_r;
+  logic        [  CONV_CNT_W-1:0]               epoch_cnt_nxt;
+  logic                                         updating;
+  logic                                         epoch_met;
+  logic        [  COLD_CNT_W-1:0]               cold_cnt_r;
+  logic                                         cold_restart_r;
+  logic                                         converged_r;
+  logic        [     NUM_PAR-1:0]               clamp_hit_r;
+  logic                                         done_r;
 
   assign par_lim[EN_OFF]  = OFF_LIM;
   assign par_lim[EN_GAIN] = GAIN_LIM;
@@ -298,48 +265,36 @@ module tic_loop
 
   always_comb begin
     case (phase_r)
-      PH_MEANS:    phase_ops = CNT_W'(NUM_CH);
-      PH_STATS:    phase_ops = CNT_W'(4 * NUM_CH);
-      PH_ESTIMATE: phase_ops = CNT_W'(3 * NUM_CH);
-      PH_RUNNING:  phase_ops = CNT_W'(NUM_CH - 1);
-      PH_UPDATE:   phase_ops = CNT_W'(NUM_CH);
-      PH_WRITE:    phase_ops = CNT_W'(NUM_CH);
-      PH_RECIP_P:  phase_ops = CNT_W'(NUM_CH);
-      default:     phase_ops = '0;
+      PH_MEANS:  phase_ops = CNT_W'(NUM_CH);
+      PH_UPDATE: phase_ops = CNT_W'(NUM_CH);
+      PH_WRITE:  phase_ops = CNT_W'(NUM_CH);
+      default:   phase_ops = '0;
     endcase
   end
 
   assign issuing    = count_r < phase_ops;
-  assign pipe_empty = !(mul_valid_r || prod_valid_r || post_valid_r || sum_valid_r);
+  assign pipe_empty = !(mul_valid_r || prod_valid_r);
   assign upd_empty  = upd_valid_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r   <= PH_IDLE;
-      count_r   <= '0;
-      est_ch_r  <= '0;
-      est_sub_r <= '0;
+      phase_r <= PH_IDLE;
+      count_r <= '0;
+      epoch_r <= 1'b0;
     end else begin
       if (issuing) begin
         count_r <= count_r + 1'b1;
-      end
-      if (phase_r == PH_ESTIMATE && issuing) begin
-        if (est_sub_r == 2'd2) begin
-          est_sub_r <= '0;
-          est_ch_r  <= est_ch_r + 1'b1;
-        end else begin
-          est_sub_r <= est_sub_r + 1'b1;
-        end
       end
       case (phase_r)
         PH_IDLE: begin
           if (trigger) begin
             phase_r <= PH_START;
+            epoch_r <= i_epoch_end;
           end
         end
-        PH_START:     phase_r <= PH_SCALARS;
-        PH_SCALARS:   phase_r <= PH_SHIFTS;
-        PH_SHIFTS:    phase_r <= PH_RECIP_N;
+        PH_START:   phase_r <= PH_SCALARS;
+        PH_SCALARS: phase_r <= PH_SHIFTS;
+        PH_SHIFTS:  phase_r <= PH_RECIP_N;
         PH_RECIP_N: begin
           if (div_done) begin
             phase_r <= PH_MEANS;
@@ -348,52 +303,14 @@ module tic_loop
         end
         PH_MEANS: begin
           if (!issuing && pipe_empty) begin
-            phase_r <= PH_STATS;
+            phase_r <= PH_WAIT_SOLVE;
+          end
+        end
+        PH_WAIT_SOLVE: begin
+          if (!epoch_r || solve_done_r) begin
+            phase_r <= PH_UPDATE;
             count_r <= '0;
           end
-        end
-        PH_STATS: begin
-          if (!issuing && pipe_empty) begin
-            phase_r <= PH_AVERAGE;
-          end
-        end
-        PH_AVERAGE:   phase_r <= PH_POWER_EXP;
-        PH_POWER_EXP: phase_r <= PH_POWER;
-        PH_POWER:     phase_r <= PH_DIFF;
-        PH_DIFF: begin
-          phase_r <= PH_RECIP_P;
-          count_r <= '0;
-        end
-        PH_RECIP_P: begin
-          if (div_done) begin
-            phase_r <= PH_RECIP_D;
-          end
-        end
-        PH_RECIP_D: begin
-          phase_r   <= PH_ESTIMATE;
-          count_r   <= '0;
-          est_ch_r  <= '0;
-          est_sub_r <= '0;
-        end
-        PH_ESTIMATE: begin
-          if (!issuing && pipe_empty) begin
-            phase_r <= PH_WAIT_D;
-          end
-        end
-        PH_WAIT_D: begin
-          if (rd_ready_r) begin
-            phase_r <= PH_RUNNING;
-            count_r <= '0;
-          end
-        end
-        PH_RUNNING: begin
-          if (!issuing && pipe_empty) begin
-            phase_r <= PH_RUN_MEAN;
-          end
-        end
-        PH_RUN_MEAN: begin
-          phase_r <= PH_UPDATE;
-          count_r <= '0;
         end
         PH_UPDATE: begin
           if (!issuing && upd_empty) begin
@@ -409,32 +326,14 @@ module tic_loop
             phase_r <= PH_FINISH;
           end
         end
-        PH_FINISH:    phase_r <= PH_IDLE;
-        default:      phase_r <= PH_IDLE;
+        PH_FINISH:  phase_r <= PH_IDLE;
+        default:    phase_r <= PH_IDLE;
       endcase
     end
   end
 
-  // divider use
-  always_comb begin
-    div_start = 1'b0;
-    div_den   = '0;
-    case (phase_r)
-      PH_SHIFTS: begin
-        div_start = 1'b1;
-        div_den   = normalise(wide_t'(n_r), en_exp_r);
-      end
-      PH_DIFF: begin
-        div_start = 1'b1;
-        div_den   = {pn_r[REC_W-2:0], 1'b0} | (REC_W'(1) << (REC_W - 1));
-      end
-      PH_RECIP_D: begin
-        div_start = 1'b1;
-        div_den   = normalise(wide_t'(q_r), ld_r);
-      end
-      default: ;
-    endcase
-  end
+  // reciprocal of N
+  assign div_start = phase_r == PH_SHIFTS;
 
   tic_loop_recip #(
       .REC_W(REC_W)
@@ -442,11 +341,43 @@ module tic_loop
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(div_start),
-      .i_den  (div_den),
+      .i_den  (normalise(wide_t'(n_r), en_exp_r)),
       .o_busy (div_busy),
       .o_done (div_done),
       .o_quo  (div_quo)
   );
+
+  // mode solve of an epoch run, beside the offset phases
+  assign solve_start = phase_r == PH_START && epoch_r;
+
+  tic_loop_solve #(
+      .NUM_CH(NUM_CH)
+  ) u_solve (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (solve_start),
+      .i_hold_log2(i_est_cfg.hold_log2),
+      .o_sum_rd   (o_sum_rd),
+      .o_sum_mode (o_sum_mode),
+      .o_sum_sel  (o_sum_sel),
+      .i_sum_data (i_sum_data),
+      .o_busy     (solve_busy),
+      .o_done     (solve_done),
+      .o_ge       (solve_ge),
+      .o_te       (solve_te),
+      .o_held     (o_est_held),
+      .o_update   (solve_update)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      solve_done_r <= 1'b0;
+    end else if (phase_r == PH_START) begin
+      solve_done_r <= 1'b0;
+    end else if (solve_done) begin
+      solve_done_r <= 1'b1;
+    end
+  end
 
   // window scalars
   always_comb begin
@@ -464,10 +395,15 @@ module tic_loop
   always_ff @(posedge i_clk) begin
     case (phase_r)
       PH_START: begin
-        cfg_r <= i_cfg;
-        en_r  <= i_loop_en;
-        n_r   <= N_W'(i_snap_cnt) << (4 - CH_W);
-        w2_r  <= s2_or;
+        cfg_r         <= i_cfg;
+        kg_cold_r     <= i_est_cfg.kg_cold;
+        ks_cold_r     <= i_est_cfg.ks_cold;
+        conv_epochs_r <= i_est_cfg.conv_epochs;
+        loop_en_r     <= i_loop_en;
+        en_r          <= i_loop_en & (epoch_r ? 3'b111 : 3'(1 << EN_OFF));
+        cold_run_r    <= o_cold;
+        n_r           <= N_W'(i_snap_cnt) << (4 - CH_W);
+        w2_r          <= s2_or;
       end
       PH_SCALARS: begin
         en_exp_r <= lead_one(wide_t'(n_r));
@@ -475,31 +411,15 @@ module tic_loop
         void_r   <= n_r == '0;
       end
       PH_SHIFTS: begin
-        par_r <= exp_diff[0];
-        sa_r  <= en_exp_r + mean_exp - exp_t'(REC_W - 1);
-        sb_r  <= l_exp_r - exp_t'(REC_W - 1);
-        so_r  <= exp_t'(OFF_SHIFT) + exp_t'(cfg_r.ko) - mean_exp - exp_t'(DATA_W);
+        sa_r <= en_exp_r + mean_exp - exp_t'(REC_W - 1);
+        so_r <= exp_t'(OFF_SHIFT) + exp_t'(cfg_r.ko) - mean_exp - exp_t'(DATA_W);
       end
-      PH_AVERAGE: begin
-        pbar_r <= POW_W'(pow_sum_r >>> CH_W);
-        cbar_r <= POW_W'(cov_sum_r >>> CH_W);
-      end
-      PH_POWER_EXP: begin
-        sc_r        <= lead_one(wide_t'(pbar_r)) - exp_t'(POWER_BITS);
-        gain_zero_r <= void_r || pbar_r <= 0;
-      end
-      PH_POWER: begin
-        pn_r <= NORM_W'(shift_down(wide_t'(pbar_r), sc_r));
-        cn_r <= NORM_W'(saturate(shift_down(wide_t'(cbar_r), sc_r), NORM_W));
-      end
-      PH_DIFF: begin
-        dc_r <= MUL_W'(pn_r) - MUL_W'(cn_r);
-      end
-      PH_RECIP_D: begin
-        skew_zero_r <= gain_zero_r || dc_r <= 0;
-      end
-      PH_RUN_MEAN: begin
-        run_mean_r <= RUN_W'(round_down(wide_t'(run_sum_r), exp_t'(CH_W)));
+      PH_WAIT_SOLVE: begin
+        // an epoch with every mode held leaves gain and skew as committed
+        if (epoch_r && solve_done_r && !solve_update) begin
+          en_r[EN_GAIN] <= 1'b0;
+          en_r[EN_SKEW] <= 1'b0;
+        end
       end
       PH_MEAN_REMOVE: begin
         gain_mean_r <= GAIN_STATE_W'(round_down(wide_t'(gain_sum_r), exp_t'(CH_W)));
@@ -507,235 +427,34 @@ module tic_loop
       end
       default: ;
     endcase
-    if (q_new_r) begin
-      ld_r <= lead_one(wide_t'(q_r));
-    end
     if (div_done) begin
-      case (phase_r)
-        PH_RECIP_N: rn_r <= div_quo;
-        PH_RECIP_P: rp_r <= div_quo;
-        default:    rd_r <= div_quo;
-      endcase
+      rn_r <= div_quo;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_ready_r <= 1'b0;
-      q_new_r    <= 1'b0;
-    end else begin
-      q_new_r <= prod_valid_r && prod_op_r == OP_PROD_Q;
-      if (phase_r == PH_RECIP_D) begin
-        rd_ready_r <= 1'b0;
-      end else if (div_done && phase_r != PH_RECIP_N && phase_r != PH_RECIP_P) begin
-        rd_ready_r <= 1'b1;
-      end
-    end
-  end
+  // channel means
+  assign issue_valid = phase_r == PH_MEANS && issuing;
+  assign issue_ch    = count_r[CH_W-1:0];
 
-  // issue selection
-  always_comb begin
-    issue_valid = 1'b0;
-    issue_op    = OP_MEAN;
-    issue_ch    = count_r[CH_W-1:0];
-    case (phase_r)
-      PH_MEANS: begin
-        issue_valid = issuing;
-      end
-      PH_STATS: begin
-        issue_valid = issuing;
-        issue_ch    = count_r[CH_W+1:2];
-        case (count_r[1:0])
-          2'd0:    issue_op = OP_POWER;
-          2'd1:    issue_op = OP_SQUARE;
-          2'd2:    issue_op = OP_CROSS;
-          default: issue_op = OP_NEIGHBOUR;
-        endcase
-      end
-      PH_RECIP_P: begin
-        issue_valid = count_r == '0;
-        issue_op    = OP_PROD_Q;
-      end
-      PH_ESTIMATE: begin
-        issue_valid = issuing;
-        issue_ch    = est_ch_r;
-        case (est_sub_r)
-          2'd0:    issue_op = OP_COV_P;
-          2'd1:    issue_op = OP_COV_H;
-          default: issue_op = OP_GAIN;
-        endcase
-      end
-      PH_RUNNING: begin
-        issue_valid = issuing;
-        issue_op    = OP_SPACING;
-      end
-      default: ;
-    endcase
-  end
-
-  // operand preparation
-  assign issue_next_ch = issue_ch + 1'b1;
-
-  always_comb begin
-    logic signed [MUL_W-1:0] s1_shifted;
-    logic signed [MUL_W-1:0] s2_shifted;
-    logic signed [MUL_W-1:0] x_shifted;
-    logic signed [MUL_W-1:0] pn_pair;
-    wide_t                   s2_clipped;
-
-    s2_clipped = i_snap_s2[issue_ch][ACC_W-1] ? '0 : wide_t'(signed'(i_snap_s2[issue_ch]));
-    s1_shifted = MUL_W'(saturate(shift_down(wide_t'(signed'(i_snap_s1[issue_ch])), sa_r), MEAN_W));
-    s2_shifted = MUL_W'(shift_down(s2_clipped, sb_r));
-    x_shifted  = MUL_W'(saturate(shift_down(wide_t'(signed'(i_snap_x[issue_ch])), sb_r), MEAN_W));
-    pn_pair    = MUL_W'(pow_r[issue_ch]) + MUL_W'(pow_r[issue_next_ch]);
-
-    operand_a  = '0;
-    operand_b  = '0;
-    case (issue_op)
-      OP_MEAN: begin
-        operand_a = s1_shifted;
-        operand_b = MUL_W'(rn_r);
-      end
-      OP_POWER: begin
-        operand_a = s2_shifted;
-        operand_b = MUL_W'(rn_r);
-      end
-      OP_SQUARE: begin
-        operand_a = MUL_W'(mean_r[issue_ch]);
-        operand_b = MUL_W'(mean_r[issue_ch]);
-      end
-      OP_CROSS: begin
-        operand_a = x_shifted;
-        operand_b = MUL_W'(rn_r);
-      end
-      OP_NEIGHBOUR: begin
-        operand_a = MUL_W'(mean_r[issue_ch]);
-        operand_b = MUL_W'(mean_r[issue_next_ch]);
-      end
-      OP_PROD_Q: begin
-        operand_a = MUL_W'(pn_r);
-        operand_b = dc_r;
-      end
-      OP_COV_P: begin
-        operand_a = MUL_W'(cov_r[issue_ch]);
-        operand_b = MUL_W'({pn_r, 1'b0});
-      end
-      OP_COV_H: begin
-        operand_a = MUL_W'(cn_r);
-        operand_b = pn_pair;
-      end
-      OP_GAIN: begin
-        operand_a = MUL_W'(pow_r[issue_ch]) - MUL_W'(pn_r);
-        operand_b = MUL_W'(rp_r);
-      end
-      OP_SPACING: begin
-        operand_a = MUL_W'(cov_r[issue_ch]);
-        operand_b = MUL_W'(rd_r);
-      end
-      default: ;
-    endcase
-  end
-
-  // multiplier
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mul_valid_r  <= 1'b0;
       prod_valid_r <= 1'b0;
-      post_valid_r <= 1'b0;
-      sum_valid_r  <= 1'b0;
     end else begin
       mul_valid_r  <= issue_valid;
       prod_valid_r <= mul_valid_r;
-      post_valid_r <= prod_valid_r;
-      sum_valid_r  <= post_valid_r && post_op_r == OP_SPACING;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mul_op_r  <= issue_op;
     mul_ch_r  <= issue_ch;
-    mul_a_r   <= operand_a;
-    mul_b_r   <= operand_b;
-    prod_op_r <= mul_op_r;
+    mul_a_r   <= MUL_W'(saturate(shift_down(wide_t'(signed'(i_snap_s1[issue_ch])), sa_r), MEAN_W));
+    mul_b_r   <= MUL_W'(rn_r);
     prod_ch_r <= mul_ch_r;
     prod_r    <= mul_a_r * mul_b_r;
-  end
-
-  // first post stage
-  assign product = wide_t'(prod_r);
-
-  always_ff @(posedge i_clk) begin
-    post_op_r <= prod_op_r;
-    post_ch_r <= prod_ch_r;
     if (prod_valid_r) begin
-      case (prod_op_r)
-        OP_MEAN: begin
-          mean_r[prod_ch_r] <= void_r ? '0 :
-              MEAN_W'(saturate(round_down(product, exp_t'(MEAN_SHIFT)), MEAN_W));
-        end
-        OP_POWER, OP_CROSS: begin
-          acc_r <= POW_W'(product >>> par_r);
-        end
-        OP_SQUARE, OP_NEIGHBOUR, OP_COV_H: begin
-          post_r <= POW_W'(wide_t'(acc_r) - product);
-        end
-        OP_PROD_Q: begin
-          q_r <= product[Q_W-1:0];
-        end
-        OP_COV_P: begin
-          acc_r <= POW_W'(product);
-        end
-        OP_GAIN: begin
-          gain_err_r[prod_ch_r] <= gain_zero_r ? '0 :
-              ERR_W'(saturate(round_down(product, exp_t'(GAIN_SHIFT)), ERR_W));
-        end
-        OP_SPACING: begin
-          post_r <= skew_zero_r ? '0 : POW_W'(round_down(product, exp_t'(SPACING_SHIFT)));
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // second post stage
-  always_ff @(posedge i_clk) begin
-    if (phase_r == PH_START) begin
-      pow_sum_r <= '0;
-      cov_sum_r <= '0;
-    end else if (post_valid_r && post_op_r == OP_SQUARE) begin
-      pow_r[post_ch_r] <= post_r;
-      pow_sum_r        <= pow_sum_r + SUM_W'(post_r);
-    end else if (post_valid_r && post_op_r == OP_NEIGHBOUR) begin
-      cov_r[post_ch_r] <= post_r;
-      cov_sum_r        <= cov_sum_r + SUM_W'(post_r);
-    end else if (post_valid_r && post_op_r == OP_COV_H) begin
-      cov_r[post_ch_r] <=
-          POW_W'(saturate(shift_down(wide_t'(post_r), ld_r - exp_t'(VAL_SHIFT)), VAL_W));
-    end else if (phase_r == PH_RECIP_P && issuing) begin
-      // normalisation pass, beside the reciprocal of 2 Pn
-      pow_r[count_r[CH_W-1:0]] <= POW_W'(saturate(
-          shift_down(wide_t'(pow_r[count_r[CH_W-1:0]]), sc_r), NORM_W
-      ));
-      cov_r[count_r[CH_W-1:0]] <= POW_W'(saturate(
-          shift_down(wide_t'(cov_r[count_r[CH_W-1:0]]), sc_r), NORM_W
-      ));
-    end
-  end
-
-  // running sum of spacing errors
-  always_ff @(posedge i_clk) begin
-    if (phase_r == PH_WAIT_D) begin
-      run_acc_r <= '0;
-      run_sum_r <= '0;
-      run_r[0]  <= '0;
-    end else begin
-      if (post_valid_r && post_op_r == OP_SPACING) begin
-        run_acc_r             <= run_acc_r - RUN_W'(post_r);
-        run_r[post_ch_r+1'b1] <= run_acc_r - RUN_W'(post_r);
-      end
-      if (sum_valid_r) begin
-        run_sum_r <= run_sum_r + RUN_SUM_W'(run_acc_r);
-      end
+      mean_r[prod_ch_r] <= void_r ? '0 :
+          MEAN_W'(saturate(round_down(wide_t'(prod_r), exp_t'(MEAN_SHIFT)), MEAN_W));
     end
   end
 
@@ -748,7 +467,9 @@ module tic_loop
     end
   end
 
-  assign count_ch = count_r[CH_W-1:0];
+  assign count_ch       = count_r[CH_W-1:0];
+  assign gain_step_log2 = cold_run_r ? kg_cold_r : cfg_r.kg;
+  assign skew_step_log2 = cold_run_r ? ks_cold_r : cfg_r.ks;
 
   always_ff @(posedge i_clk) begin
     // steps
@@ -756,18 +477,24 @@ module tic_loop
     upd_off_step_r[0] <= OFF_STEP_W'(saturate(
         round_down(wide_t'(mean_r[count_ch]), so_r), OFF_STEP_W
     ));
-    upd_gain_step_r[0] <= ERR_W'(round_down(wide_t'(gain_err_r[count_ch]), exp_t'(cfg_r.kg)));
-    upd_dev_r <= DEV_W'(run_r[count_ch]) - DEV_W'(run_mean_r);
+    upd_gain_rnd_r <= (EST_GE_W + 1)'(round_down(
+        wide_t'(signed'(solve_ge[count_ch])), exp_t'(gain_step_log2)
+    ));
+    upd_skew_rnd_r <= (EST_TE_W + 1)'(round_down(
+        wide_t'(signed'(solve_te[count_ch])), exp_t'(skew_step_log2)
+    ));
 
+    // a step past 2^30 takes the state far beyond its clamp with or without the saturation,
+    // so the saturation changes no written value and keeps x1 within 32 bits
     upd_ch_r[1] <= upd_ch_r[0];
     upd_off_step_r[1] <= upd_off_step_r[0];
-    upd_gain_step_r[1] <= upd_gain_step_r[0];
-    upd_skew_step_r <= DEV_W'(round_down(wide_t'(upd_dev_r), exp_t'(cfg_r.ks)));
+    upd_gain_step_r <= STEP_W'(saturate(wide_t'(upd_gain_rnd_r), STEP_W));
+    upd_skew_step_r <= STEP_W'(saturate(wide_t'(upd_skew_rnd_r), STEP_W));
 
     // new state before leakage
     upd_ch_r[2] <= upd_ch_r[1];
     upd_x1_r[EN_OFF] <= x_t'(signed'(i_state_off[upd_ch_r[1]])) + x_t'(upd_off_step_r[1]);
-    upd_x1_r[EN_GAIN] <= x_t'(signed'(i_state_gain[upd_ch_r[1]])) - x_t'(upd_gain_step_r[1]);
+    upd_x1_r[EN_GAIN] <= x_t'(signed'(i_state_gain[upd_ch_r[1]])) - x_t'(upd_gain_step_r);
     upd_x1_r[EN_SKEW] <= x_t'(signed'(i_state_skew[upd_ch_r[1]])) + x_t'(upd_skew_step_r);
 
     // leakage
@@ -821,7 +548,6 @@ module tic_loop
   assign old_skew = x_t'(signed'(i_state_skew[count_ch]));
 
   always_ff @(posedge i_clk) begin
-
     wr_ch_r   <= count_ch;
     wr_off_r  <= i_state_off[count_ch];
     wr_gain_r <= i_state_gain[count_ch];
@@ -851,43 +577,93 @@ module tic_loop
     end
   end
 
-  // convergence
+  // convergence, offset over windows and gain and skew over the epochs that update them
   assign par_quiet[EN_OFF] = magnitude(wr_diff_r[EN_OFF]) < x_t'(cfg_r.conv_off);
   assign par_quiet[EN_GAIN] = magnitude(wr_diff_r[EN_GAIN]) < x_t'(cfg_r.conv_gain);
   assign par_quiet[EN_SKEW] = magnitude(wr_diff_r[EN_SKEW]) < x_t'(cfg_r.conv_skew);
-  assign quiet_now = (par_quiet | ~en_r) == '1;
+  assign updating = en_r[EN_GAIN] || en_r[EN_SKEW];
+  assign off_quiet_now = par_quiet[EN_OFF] || !en_r[EN_OFF];
+  assign epoch_quiet_now = (par_quiet[EN_GAIN] || !en_r[EN_GAIN]) &&
+      (par_quiet[EN_SKEW] || !en_r[EN_SKEW]);
 
   always_comb begin
     conv_cnt_nxt = conv_cnt_r;
-    if (!(quiet_acc_r && quiet_now)) begin
+    if (!(off_quiet_acc_r && off_quiet_now)) begin
       conv_cnt_nxt = '0;
     end else if (conv_cnt_r != '1) begin
       conv_cnt_nxt = conv_cnt_r + 1'b1;
     end
   end
 
+  always_comb begin
+    epoch_cnt_nxt = epoch_cnt_r;
+    if (updating) begin
+      if (!(epoch_quiet_acc_r && epoch_quiet_now)) begin
+        epoch_cnt_nxt = '0;
+      end else if (epoch_cnt_r != '1) begin
+        epoch_cnt_nxt = epoch_cnt_r + 1'b1;
+      end
+    end
+  end
+
+  // with gain and skew both disabled the epochs play no part in CONVERGED
+  assign epoch_met = !(loop_en_r[EN_GAIN] || loop_en_r[EN_SKEW]) || epoch_cnt_nxt >= conv_epochs_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      quiet_acc_r <= 1'b0;
-      conv_cnt_r  <= '0;
-      converged_r <= 1'b0;
-      clamp_hit_r <= '0;
-      done_r      <= 1'b0;
+      off_quiet_acc_r   <= 1'b0;
+      epoch_quiet_acc_r <= 1'b0;
+      conv_cnt_r        <= '0;
+      epoch_cnt_r       <= '0;
+      converged_r       <= 1'b0;
+      clamp_hit_r       <= '0;
+      done_r            <= 1'b0;
     end else begin
       done_r      <= phase_r == PH_FINISH;
       clamp_hit_r <= '0;
       if (phase_r == PH_START) begin
-        quiet_acc_r <= 1'b1;
-      end else if (wr_valid_r && !quiet_now) begin
-        quiet_acc_r <= 1'b0;
+        off_quiet_acc_r   <= 1'b1;
+        epoch_quiet_acc_r <= 1'b1;
+      end else if (wr_valid_r) begin
+        if (!off_quiet_now) begin
+          off_quiet_acc_r <= 1'b0;
+        end
+        if (!epoch_quiet_now) begin
+          epoch_quiet_acc_r <= 1'b0;
+        end
       end
       if (phase_r == PH_FINISH) begin
-        conv_cnt_r  <= conv_cnt_nxt;
-        converged_r <= quiet_acc_r && quiet_now && conv_cnt_nxt >= cfg_r.conv_windows;
+        conv_cnt_r <= conv_cnt_nxt;
+        epoch_cnt_r <= epoch_cnt_nxt;
+        converged_r <= off_quiet_acc_r && off_quiet_now &&
+            conv_cnt_nxt >= cfg_r.conv_windows && epoch_met;
         clamp_hit_r <= hit_acc_r;
       end
     end
   end
+
+  // step schedule, cold for the first N_COLD updating epochs after a restart
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cold_cnt_r     <= '0;
+      cold_restart_r <= 1'b0;
+    end else begin
+      if (phase_r == PH_START) begin
+        cold_restart_r <= 1'b0;
+      end else if (i_cold_restart) begin
+        cold_restart_r <= 1'b1;
+      end
+      if (i_cold_restart) begin
+        cold_cnt_r <= '0;
+      end else if (phase_r == PH_FINISH && updating && !cold_restart_r) begin
+        if (cold_cnt_r != '1) begin
+          cold_cnt_r <= cold_cnt_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_cold       = cold_cnt_r < i_est_cfg.n_cold;
 
   assign o_loop_start = phase_r == PH_START;
   assign o_loop_done  = done_r;
@@ -921,7 +697,7 @@ module tic_loop
   end
 
   a_finish_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cycles_r < CYCLE_W'(LOOP_CYCLES_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cycles_r < CYCLE_W'(RUN_CYCLES_MAX));
 
   a_write_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_shd_we |-> !idle);
@@ -942,8 +718,6 @@ module tic_loop
       i_snap_s1
   ) && $stable(
       i_snap_s2
-  ) && $stable(
-      i_snap_x
   ) && $stable(
       i_snap_cnt
   ));
@@ -982,9 +756,15 @@ module tic_loop
   a_divider_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
 
-  a_normalised_before_divide :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_RECIP_P && div_done |->
-                   !issuing && pipe_empty && !q_new_r);
+  a_solve_idle_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) solve_start |-> !solve_busy);
+
+  a_solve_only_at_epochs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) solve_busy |-> epoch_r && !idle);
+
+  a_committed_between_epochs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_shd_we && !epoch_r |->
+                   o_shd_gain == i_state_gain[o_shd_ch] && o_shd_skew == i_state_skew[o_shd_ch]);
 `endif
 
 endmodule

@@ -231,4 +231,13 @@ package tic_pkg;
     SUM_S2  = 3'd6
   } est_sum_e;
 
+  // settings of the epoch update in the loop engine
+  typedef struct packed {
+    logic [EST_HOLD_W-1:0] hold_log2;
+    logic [3:0]            kg_cold;
+    logic [3:0]            ks_cold;
+    logic [7:0]            n_cold;
+    logic [7:0]            conv_epochs;
+  } est_loop_cfg_t;
+
 endpackage

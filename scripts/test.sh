@@ -14,6 +14,7 @@ suites=(
   "unit-coef|make -C dv/unit/coef test"
   "unit-qual-sub|make -C dv/unit/qual_sub test"
   "unit-loop-solve|make -C dv/unit/loop_solve test"
+  "unit-loop-epoch|make -C dv/unit/loop_epoch test"
   "coef-check|$python scripts/gen_diff_coef.py --check"
 )
 
