@@ -589,7 +589,8 @@ bool realistic(Bench& tb) {
   double worst_gain = 0;
   double worst_skew = 0;
   double worst_dbl = 0;
-  double worst_abs = 0;
+  double worst_ge = 0;
+  double worst_te = 0;
   for (int run = 0; run < 6; ++run) {
     // a low and a high band, gain alone, skew alone and both, loud and quiet
     const Band& band = kBands[run % 2];
@@ -617,7 +618,8 @@ bool realistic(Bench& tb) {
       const long double dt = std::fabs(r.te[c] - dbl.te[c]);
       worst_dbl = std::max({worst_dbl, static_cast<double>(dg / dbl.ge_tol[c]),
                             static_cast<double>(dt / dbl.te_tol[c])});
-      worst_abs = std::max({worst_abs, static_cast<double>(dg), static_cast<double>(dt)});
+      worst_ge = std::max(worst_ge, static_cast<double>(dg));
+      worst_te = std::max(worst_te, static_cast<double>(dt));
       tb.check(dg <= dbl.ge_tol[c], "ge[%d] %" PRId64 ", double %.1Lf, bound %.1Lf", c, r.ge[c],
                dbl.ge[c], dbl.ge_tol[c]);
       tb.check(dt <= dbl.te_tol[c], "te[%d] %" PRId64 ", double %.1Lf, bound %.1Lf", c, r.te[c],
@@ -634,8 +636,9 @@ bool realistic(Bench& tb) {
     }
   }
   std::printf("  realistic: worst error %.3f (gain) and %.3f (skew) of the bound against the "
-              "injected residuals, %.3f of the bound (%.0f units) against the double solve\n",
-              worst_gain, worst_skew, worst_dbl, worst_abs);
+              "injected residuals; against the double solve %.3f of the bound, %.0f units of ge "
+              "and %.0f of te\n",
+              worst_gain, worst_skew, worst_dbl, worst_ge, worst_te);
   return tb.end();
 }
 
