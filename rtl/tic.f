@@ -19,3 +19,5 @@ rtl/tic_est_fft.sv
 rtl/tic_est_weight.sv
 rtl/tic_est_xspec_lane.sv
 rtl/tic_est_xspec.sv
+rtl/tic_loop_solve_mul.sv
+rtl/tic_loop_solve.sv

@@ -269,5 +269,31 @@ package tic_pkg;
     logic signed [EST_U_W-1:0]  u_im;
     logic signed [EST_U_W-1:0]  u_re;
   } est_blk_sums_t;
+  // epoch sums and solve results of the spectral estimator
+  localparam int EST_SUM_W = 64;
+  localparam int EST_SUMS = 7;
+  localparam int EST_SEL_W = 3;
+  localparam int EST_HOLD_W = 6;
+  localparam int EST_GE_W = 37;
+  localparam int EST_TE_W = 35;
+
+  typedef enum logic [EST_SEL_W-1:0] {
+    SUM_URE = 3'd0,
+    SUM_UIM = 3'd1,
+    SUM_VRE = 3'd2,
+    SUM_VIM = 3'd3,
+    SUM_S0  = 3'd4,
+    SUM_S1  = 3'd5,
+    SUM_S2  = 3'd6
+  } est_sum_e;
+
+  // settings of the epoch update in the loop engine
+  typedef struct packed {
+    logic [EST_HOLD_W-1:0] hold_log2;
+    logic [3:0]            kg_cold;
+    logic [3:0]            ks_cold;
+    logic [7:0]            n_cold;
+    logic [7:0]            conv_epochs;
+  } est_loop_cfg_t;
 
 endpackage

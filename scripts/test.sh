@@ -19,6 +19,8 @@ suites=(
   "unit-est-weight|make -C dv/unit/est_weight test"
   "unit-est-ctrl|make -C dv/unit/est_ctrl test"
   "unit-est-xspec|make -C dv/unit/est_xspec test"
+  "unit-loop-solve|make -C dv/unit/loop_solve test"
+  "unit-loop-epoch|make -C dv/unit/loop_epoch test"
   "coef-check|$python scripts/gen_diff_coef.py --check"
   "est-tables-check|$python scripts/gen_est_tables.py --check"
 )
