@@ -255,6 +255,7 @@ package tic_pkg;
     logic signed [EST_Y_W-1:0] im;
     logic signed [EST_Y_W-1:0] re;
   } est_cplx_t;
+
   // per-block cross-spectral sums of one mode, tic_est_xspec to tic_est_ctrl
   localparam int EST_U_W = 40;
   localparam int EST_V_W = 48;
@@ -269,6 +270,7 @@ package tic_pkg;
     logic signed [EST_U_W-1:0]  u_im;
     logic signed [EST_U_W-1:0]  u_re;
   } est_blk_sums_t;
+
   // epoch sums and solve results of the spectral estimator
   localparam int EST_SUM_W = 64;
   localparam int EST_SUMS = 7;
