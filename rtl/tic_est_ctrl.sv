@@ -2,6 +2,7 @@ module tic_est_ctrl
   import tic_pkg::*;
 #(
     parameter  int NUM_CH         = 8,
+    parameter  int CAPTURE_COUNT  = 512,
     parameter  int COMPLETE_SLOTS = 4160,
     localparam int MODES          = NUM_CH / 2,
     localparam int MODE_W         = $clog2(MODES),
@@ -9,7 +10,6 @@ module tic_est_ctrl
     localparam int SEL_W          = 3,
     localparam int BLK_SUM_W      = 56,
     localparam int EXP_W          = 5,
-    localparam int EST_SUM_W      = 64,
     localparam int EST_LOG2_W     = 4,
     localparam int CAP_ADDR_W     = 5,
     localparam int EST_CNT_W      = 16,
@@ -74,10 +74,17 @@ module tic_est_ctrl
   if (COMPLETE_PERIODS != 2) begin : g_bad_complete
     $error("COMPLETE_SLOTS must be 4096 to 6143");
   end
+  localparam bit CAPTURE_OK = CAPTURE_COUNT % QUAL_WORDS == 0
+      && CAPTURE_COUNT % WINDOW_GRID + CAP_WORDS <= WINDOW_GRID;
+
+  if (!CAPTURE_OK) begin : g_bad_capture
+    $error("CAPTURE_COUNT must start a qualifier block and keep the capture in a window");
+  end
 
   typedef logic [PERIOD_W-1:0] period_t;
 
-  // slot counter from the first window start after reset
+  // slot counter from the first window start after reset, kept relative to the capture slot so
+  // that a capture, its pass and its completion share one count and period arithmetic
   logic                  started_r;
   logic                  live;
   logic    [ SLOT_W-1:0] slot_r;
@@ -86,7 +93,7 @@ module tic_est_ctrl
   period_t               period;
 
   assign live   = started_r | i_wstart;
-  assign slot   = started_r ? slot_r + 1'b1 : '0;
+  assign slot   = started_r ? slot_r + 1'b1 : -SLOT_W'(CAPTURE_COUNT);
   assign count  = slot[COUNT_W-1:0];
   assign period = slot[SLOT_W-1:COUNT_W];
 
@@ -116,12 +123,13 @@ module tic_est_ctrl
   logic    complete_slot;
   logic    window_end;
   logic    restart;
+  logic    epoch_end;
   period_t pass_ent;
   period_t done_ent;
 
   assign word_ok       = i_accept & ~i_bypass & ~i_ovr;
   assign period_start  = live & (count == '0);
-  assign cap_start     = period_start & ~paused;
+  assign cap_start     = period_start & ~paused & ~epoch_end;
   assign cap_on        = period_start ? cap_start : cap_on_r & (count < COUNT_W'(CAP_WORDS));
   assign qual_last     = live & (count == COUNT_W'(QUAL_WORDS - 1));
   assign complete_slot = live & (count == COUNT_W'(COMPLETE_COUNT));
@@ -186,9 +194,8 @@ module tic_est_ctrl
   logic    pass_run_r;
   period_t pass_ent_r;
   logic    form_go;
-  logic    epoch_end;
 
-  assign pass_start = period_start & ent_valid_r[pass_ent] & ~paused;
+  assign pass_start = period_start & ent_valid_r[pass_ent] & ~paused & ~epoch_end;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -280,6 +287,7 @@ module tic_est_ctrl
   // epochs
   logic [  EST_CNT_W-1:0] win_cnt_r;
   logic [  EST_CNT_W-1:0] epoch_cnt_r;
+  logic [  EST_CNT_W-1:0] epoch_base;
   logic [    EST_CNT_W:0] epoch_after;
   logic [FIRST_CNT_W-1:0] first_cnt_r;
   logic                   clear_pending_r;
@@ -287,7 +295,8 @@ module tic_est_ctrl
   logic                   full;
   logic                   first_end;
 
-  assign epoch_after = (EST_CNT_W + 1)'(epoch_cnt_r) + (EST_CNT_W + 1)'(win_cnt_r);
+  assign epoch_base  = clear_pending_r ? '0 : epoch_cnt_r;
+  assign epoch_after = (EST_CNT_W + 1)'(epoch_base) + (EST_CNT_W + 1)'(win_cnt_r);
   assign end_log2    = i_cold ? i_est_cold_log2 : i_est_log2;
   assign full        = (epoch_after >> end_log2) != '0;
   assign first_end   = first_r & (first_cnt_r >= FIRST_CNT_W'(FIRST_BLOCKS));
@@ -317,10 +326,10 @@ module tic_est_ctrl
       end else if (i_verdict_valid) begin
         win_cnt_r       <= '0;
         clear_pending_r <= o_epoch_end;
-        if (epoch_end) begin
-          epoch_cnt_r <= '0;
-        end else if (i_eligible) begin
+        if (i_eligible) begin
           epoch_cnt_r <= epoch_after[EST_CNT_W] ? '1 : epoch_after[EST_CNT_W-1:0];
+        end else begin
+          epoch_cnt_r <= epoch_base;
         end
       end
 
@@ -449,7 +458,7 @@ module tic_est_ctrl
 
   a_window_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    window_end |-> int'(count) % WINDOW_GRID == 0);
+    window_end |-> (int'(count) + CAPTURE_COUNT) % WINDOW_GRID == 0);
 
   a_verdict_after_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

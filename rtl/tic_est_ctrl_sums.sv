@@ -7,8 +7,7 @@ module tic_est_ctrl_sums
     localparam int SUMS      = 7,
     localparam int SEL_W     = 3,
     localparam int BLK_SUM_W = 56,
-    localparam int EXP_W     = 5,
-    localparam int EST_SUM_W = 64
+    localparam int EXP_W     = 5
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,

@@ -32,6 +32,7 @@ constexpr int kModeW = NUM_CH == 4 ? 1 : NUM_CH == 8 ? 2 : 3;
 
 // timeline of the specification, in word slots
 constexpr int kPeriod = 2048;
+constexpr int kCaptureCount = 512;
 constexpr int kCapWords = 32;
 constexpr int kComplete = COMPLETE_SLOTS;
 constexpr int kCompletePeriods = kComplete / kPeriod;
@@ -79,6 +80,8 @@ struct Config {
   double ineligible = 0;
   double restart = 0;
   double cold_flip = 0;
+  // extra verdict delay drawn per window, so that completions can fall before a verdict
+  int verdict_extra = 0;
   std::vector<int> est_log2 = {2};
   int cold_log2 = 1;
   bool big = false;
@@ -145,6 +148,7 @@ class Reference {
   long used_total = 0;
   long folded_total = 0;
   long captures = 0;
+  long off_grid_captures = 0;
   long paused_starts = 0;
   long loop_epochs = 0;
   long first_epoch_end = -1;
@@ -157,25 +161,28 @@ class Reference {
   // the epoch-end flag to the loop, valid in the verdict cycle
   bool epoch_end_loop(const Slot& in) const {
     const int log2 = in.cold ? in.cold_log2 : in.est_log2;
-    const uint64_t after = static_cast<uint64_t>(epoch_cnt_) + win_cnt_;
+    const uint64_t after = static_cast<uint64_t>(epoch_base()) + win_cnt_;
     return in.verdict && in.eligible && !first_ && (after >> log2) != 0;
   }
 
   void step(const Slot& in, long cycle) {
     const bool live = started_ || in.wstart;
     const long slot = started_ ? slot_ + 1 : 0;
-    const int count = static_cast<int>(slot % kPeriod);
-    const int period = static_cast<int>((slot / kPeriod) % 4);
-    const bool paused = form_pending_ || form || in.forming;
+    // count and period from the capture slot, 512 slots into every period of the counter
+    const long rel = slot - kCaptureCount + 4 * kPeriod;
+    const int count = static_cast<int>(rel % kPeriod);
+    const int period = static_cast<int>((rel / kPeriod) % 4);
     const bool window_end = in.wstart && started_;
     const bool restart = in.restart && live;
     const bool ok = in.accept && !in.bypass && !in.ovr;
     const bool period_start = live && count == 0;
-    const bool cap_start = period_start && !paused;
-    const bool cap_now = period_start ? cap_start : (cap_on_ && count < kCapWords);
     const bool first_end = first_ && first_cnt_ >= kFirstBlocks;
     const bool loop_end = epoch_end_loop(in);
     const bool epoch_end = (in.verdict && first_end) || loop_end;
+    // no capture and no pass from an epoch end until the weights are formed
+    const bool paused = form_pending_ || form || in.forming || epoch_end;
+    const bool cap_start = period_start && !paused;
+    const bool cap_now = period_start ? cap_start : (cap_on_ && count < kCapWords);
     const bool form_go = form_pending_ && !in.xspec_busy && !pass_run_ && !in.forming && !form;
 
     // read port, from the sums before this cycle's changes
@@ -263,6 +270,7 @@ class Reference {
       blocks_[period].valid = true;
       blocks_[period].bad = !ok;
       ++captures;
+      if (slot % kPeriod != kCaptureCount) ++off_grid_captures;
     }
     if (epoch_end || form_go) {
       for (auto& b : blocks_) b.epoch = true;
@@ -277,12 +285,10 @@ class Reference {
         win_[i] = 0;
       }
       if (sat) sat_cycles.insert(cycle + 1);
+      // the count of an ended epoch stays readable until the next verdict
+      const uint32_t base = epoch_base();
       clear_pending_ = loop_end;
-      if (epoch_end) {
-        epoch_cnt_ = 0;
-      } else if (in.eligible) {
-        epoch_cnt_ = std::min<uint32_t>(65535, epoch_cnt_ + win_cnt_);
-      }
+      epoch_cnt_ = in.eligible ? std::min<uint32_t>(65535, base + win_cnt_) : base;
       win_cnt_ = 0;
       if (first_end) {
         first_ = false;
@@ -321,6 +327,8 @@ class Reference {
   }
 
  private:
+  uint32_t epoch_base() const { return clear_pending_ ? 0 : epoch_cnt_; }
+
   // x_win += sh(x_blk, 16 - 2E), one saturation pulse per saturating sum
   void fold_block(long cycle) {
     bool any = false;
@@ -448,7 +456,8 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
         next.wstart = true;
         win_pos_ = 0;
         if (!first_window_) {
-          events_.push_back({c + kVerdictDelay, true, !chance(cfg_.ineligible)});
+          const int delay = kVerdictDelay + uniform(0, cfg_.verdict_extra);
+          events_.push_back({c + delay, true, !chance(cfg_.ineligible)});
           next.restart = chance(cfg_.restart);
           if (chance(cfg_.cold_flip)) cold_ = !cold_;
           est_log2_ = cfg_.est_log2[uniform(0, static_cast<int>(cfg_.est_log2.size()) - 1)];
@@ -636,9 +645,6 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
 
 using Case = std::function<bool(Bench&)>;
 
-// at the shortest windows every completion can fall between a window end and its verdict
-constexpr bool kShortWindowsStarve = kCompleteCount < kVerdictDelay && NUM_CH != 16;
-
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -652,6 +658,7 @@ int main(int argc, char** argv) {
     return b.run_case("clean_long_windows", cfg, [](Bench& t, const Reference& r) {
       t.need(r.first_epoch_end >= 0, "the first epoch ends");
       t.need(r.loop_epochs >= 3, "later epochs end and reach the loop");
+      t.need(r.captures > 0 && r.off_grid_captures == 0, "captures start at slot count 512");
       t.need(r.drops == r.reasons[kGap] + r.reasons[kEpoch], "only gap and epoch drops");
       t.need(r.folded_total > 0, "blocks are folded");
       return true;
@@ -692,10 +699,11 @@ int main(int argc, char** argv) {
     Config cfg;
     cfg.win_log2 = {12};
     cfg.ineligible = 0.2;
+    cfg.verdict_extra = 600;
     return b.run_case("short_windows", cfg, [](Bench& t, const Reference& r) {
       t.need(r.reasons[kGap] > 0, "completions between a window end and its verdict");
       t.need(r.first_epoch_end >= 0, "the first epoch ends");
-      if (!kShortWindowsStarve) t.need(r.loop_epochs > 0, "later epochs end");
+      t.need(r.loop_epochs > 0, "later epochs end");
       return true;
     });
   });
@@ -758,6 +766,7 @@ int main(int argc, char** argv) {
     cfg.restart = 0.1;
     cfg.cold_flip = 0.2;
     cfg.est_log2 = {0, 1, 2, 3};
+    cfg.verdict_extra = 600;
     cfg.pass_min = 900;
     cfg.cycles = 800000;
     return b.run_case("mixed", cfg, [](Bench& t, const Reference& r) {
