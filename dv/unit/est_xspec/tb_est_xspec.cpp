@@ -207,6 +207,7 @@ class Bench : public UnitBench<Vtic_est_xspec> {
         done_at = cycle_;
         break;
       }
+      if (!dut_->o_busy) error("o_busy low before o_done");
     }
     if (done_at < 0) {
       error("no o_done within %d cycles", kPassTimeout);
