@@ -290,7 +290,8 @@ uint32_t power(const Spectrum& y, int f) {
 void power_add(uint64_t p[256], const Spectrum& y) {
   const uint64_t top = (uint64_t{1} << 48) - 1;
   for (int f = 1; f < 256; ++f) {
-    const unsigned __int128 term = (static_cast<unsigned __int128>(power(y, f)) << (2 * y.exp)) >> 16;
+    const unsigned __int128 q = power(y, f);
+    const unsigned __int128 term = (q << (2 * y.exp)) >> 16;
     const uint64_t add = term > top ? top : static_cast<uint64_t>(term);
     const uint64_t sum = p[f] + add;
     p[f] = sum > top ? top : sum;
@@ -406,6 +407,234 @@ void channel_estimates(const std::vector<ModeEst>& modes, int num_ch, int64_t ge
     ge[c] = rnd(gsum, 14);
     te[c] = rnd(rnd(tsum, 14) * 20861, 16);
   }
+}
+
+// estimator control
+
+Estimator::Estimator(int num_ch, int form_slots) : num_ch_(num_ch), form_slots_(form_slots) {
+  reset();
+}
+
+void Estimator::reset() {
+  blocks.clear();
+  verdicts.clear();
+  slot_ = 0;
+  started_ = false;
+  counter_ = 0;
+  window_open_ = false;
+  awaiting_verdict_ = false;
+  qual_id_ = 0;
+  qual_judged_ = 0;
+  qual_blind_.clear();
+  flight_.clear();
+  first_epoch_ = true;
+  ended_last_ = false;
+  form_pending_ = false;
+  forming_ = false;
+  form_end_ = 0;
+  form_floor_ = 0;
+  for (int f = 0; f < 256; ++f) {
+    r_[f] = 0;
+    p_[f] = 0;
+  }
+  p_count_ = 0;
+  window_.assign(num_ch_ / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
+  epoch_.assign(num_ch_ / 2, ModeSums{0, 0, 0, 0, 0, 0, 0});
+  window_count_ = 0;
+  epoch_count_ = 0;
+  drops_ = 0;
+  used_ = 0;
+  epochs_ = 0;
+  sat_ = false;
+  late_qual_ = false;
+}
+
+void Estimator::clear_sums(std::vector<ModeSums>& sums) {
+  for (ModeSums& m : sums) m = ModeSums{0, 0, 0, 0, 0, 0, 0};
+}
+
+void Estimator::drop_in_flight(unsigned reason) {
+  for (Flight& b : flight_) b.rec.drops |= reason;
+}
+
+bool Estimator::pass_pending() const {
+  for (const Flight& b : flight_) {
+    if (slot_ <= b.rec.capture + kPassEnd) return true;
+  }
+  return false;
+}
+
+void Estimator::capture_word(const EstimatorSlot& in) {
+  for (Flight& b : flight_) {
+    const uint64_t w = slot_ - b.rec.capture;
+    if (w >= kWords) continue;
+    for (int l = 0; l < kLanes; ++l) b.s[w * kLanes + l] = in.s[l];
+    if (!in.accepted) b.all_accepted = false;
+    if (w == 0) b.qual_first = qual_id_;
+    b.qual_last = qual_id_;
+  }
+}
+
+void Estimator::run_pass(Flight& b) {
+  b.y = transform(b.s);
+  b.rec.exp = b.y.exp;
+  b.sums = block_sums(b.y, r_, num_ch_);
+  b.passed = true;
+
+  // P takes the block on the first two drop reasons only
+  bool blind = false;
+  for (uint64_t id = b.qual_first; id <= b.qual_last; ++id) {
+    if (id == 0 || id > qual_blind_.size()) {
+      late_qual_ = true;
+      continue;
+    }
+    if (qual_blind_[id - 1]) blind = true;
+  }
+  if (b.all_accepted && !blind) {
+    power_add(p_, b.y);
+    ++p_count_;
+    b.rec.p_added = true;
+  }
+}
+
+void Estimator::complete(Flight& b) {
+  b.rec.completion = slot_;
+  if (!b.all_accepted) b.rec.drops |= kDropWord;
+  for (uint64_t id = b.qual_first; id <= b.qual_last; ++id) {
+    if (id >= 1 && id <= qual_blind_.size() && qual_blind_[id - 1]) b.rec.drops |= kDropBlind;
+  }
+  if (awaiting_verdict_) b.rec.drops |= kDropVerdict;
+
+  b.rec.used = b.rec.drops == 0;
+  if (b.rec.used) {
+    ++used_;
+    if (!first_epoch_) {
+      for (size_t k = 0; k < window_.size(); ++k) {
+        ModeSums& w = window_[k];
+        const ModeSums& x = b.sums[k];
+        w.ure = fold(w.ure, x.ure, b.y.exp, &sat_);
+        w.uim = fold(w.uim, x.uim, b.y.exp, &sat_);
+        w.vre = fold(w.vre, x.vre, b.y.exp, &sat_);
+        w.vim = fold(w.vim, x.vim, b.y.exp, &sat_);
+        w.s0 = fold(w.s0, x.s0, b.y.exp, &sat_);
+        w.s1 = fold(w.s1, x.s1, b.y.exp, &sat_);
+        w.s2 = fold(w.s2, x.s2, b.y.exp, &sat_);
+      }
+      ++window_count_;
+      b.rec.folded = true;
+    }
+  } else {
+    ++drops_;
+  }
+  blocks.push_back(b.rec);
+}
+
+void Estimator::judge(const EstimatorSlot& in) {
+  VerdictRecord v;
+  v.slot = slot_;
+  v.eligible = in.eligible;
+
+  if (ended_last_) {
+    clear_sums(epoch_);
+    epoch_count_ = 0;
+    ended_last_ = false;
+  }
+
+  bool end = false;
+  if (first_epoch_) {
+    end = p_count_ >= kFirstEpochBlocks;
+  } else if (in.eligible) {
+    for (size_t k = 0; k < epoch_.size(); ++k) {
+      ModeSums& e = epoch_[k];
+      const ModeSums& w = window_[k];
+      e.ure = add_sat(e.ure, w.ure, &sat_);
+      e.uim = add_sat(e.uim, w.uim, &sat_);
+      e.vre = add_sat(e.vre, w.vre, &sat_);
+      e.vim = add_sat(e.vim, w.vim, &sat_);
+      e.s0 = add_sat(e.s0, w.s0, &sat_);
+      e.s1 = add_sat(e.s1, w.s1, &sat_);
+      e.s2 = add_sat(e.s2, w.s2, &sat_);
+    }
+    epoch_count_ += window_count_;
+    const int need = in.cold ? in.est_cold_log2 : in.est_log2;
+    end = epoch_count_ >= (uint64_t{1} << need);
+  }
+  clear_sums(window_);
+  window_count_ = 0;
+  awaiting_verdict_ = false;
+
+  v.first_epoch = first_epoch_;
+  v.p_blocks = p_count_;
+  v.epoch_end = end;
+  v.folded = epoch_count_;
+  v.sums = epoch_;
+  if (end) {
+    ++epochs_;
+    first_epoch_ = false;
+    ended_last_ = true;
+    form_pending_ = true;
+    drop_in_flight(kDropEpoch);
+  }
+  verdicts.push_back(v);
+}
+
+void Estimator::step(const EstimatorSlot& in) {
+  // weights in force from the slot after forming
+  if (forming_ && slot_ == form_end_) {
+    form_weights(p_, num_ch_, form_floor_, r_);
+    for (int f = 0; f < 256; ++f) p_[f] = 0;
+    forming_ = false;
+  }
+
+  if (in.window_start) {
+    if (!started_) {
+      started_ = true;
+      counter_ = 0;
+    } else if (window_open_) {
+      awaiting_verdict_ = true;
+    }
+    window_open_ = true;
+  }
+  if (in.qual_start) ++qual_id_;
+  if (in.qual_verdict) qual_blind_.push_back(in.qual_blind);
+
+  if (in.gain_skew_swap) drop_in_flight(kDropSwap);
+  if (in.restart) {
+    drop_in_flight(kDropRestart);
+    clear_sums(window_);
+    clear_sums(epoch_);
+    window_count_ = 0;
+    epoch_count_ = 0;
+  }
+
+  if (started_ && counter_ == 0 && !forming_ && !form_pending_) {
+    flight_.emplace_back();
+    flight_.back().rec.capture = slot_;
+  }
+  capture_word(in);
+
+  for (Flight& b : flight_) {
+    if (slot_ == b.rec.capture + kPassStart) run_pass(b);
+  }
+  while (!flight_.empty() && slot_ == flight_.front().rec.capture + kCompletion) {
+    complete(flight_.front());
+    flight_.pop_front();
+  }
+
+  if (in.verdict) judge(in);
+
+  // forming waits for the passes of the blocks captured before the epoch end
+  if (form_pending_ && !pass_pending()) {
+    form_pending_ = false;
+    forming_ = true;
+    form_floor_ = in.floor_log2;
+    form_end_ = slot_ + form_slots_;
+    p_count_ = 0;
+    drop_in_flight(kDropEpoch);
+  }
+
+  if (started_) counter_ = (counter_ + 1) % kSlotPeriod;
+  ++slot_;
 }
 
 }  // namespace spectral
