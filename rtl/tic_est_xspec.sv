@@ -120,11 +120,14 @@ module tic_est_xspec
     end
   end
 
+  // every weight is 0 until the first forming
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_weight
     weight_t weight_r[SPACING];
 
     always_ff @(posedge i_clk) begin
-      if (i_r_we && i_r_idx[IDX_W-1:OFFSET_W] == BANK_W'(bank)) begin
+      if (!i_rst_n) begin
+        weight_r <= '{default: '0};
+      end else if (i_r_we && i_r_idx[IDX_W-1:OFFSET_W] == BANK_W'(bank)) begin
         weight_r[i_r_idx[OFFSET_W-1:0]] <= i_r_data;
       end
     end

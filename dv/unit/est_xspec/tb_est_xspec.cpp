@@ -25,7 +25,7 @@ namespace sp = tic::spectral;
 constexpr int kModes = NUM_CH / 2;
 constexpr int kYmax = 19778;
 constexpr int kExpMax = 18;
-constexpr int kPassBudget = 2100;
+constexpr int kPassBudget = 2040;
 constexpr int kPassTimeout = 4000;
 
 // fields of est_blk_sums_t from the lsb up
@@ -446,6 +446,16 @@ bool bin_order(Bench& tb) {
   return tb.end();
 }
 
+// weights are 0 from reset until they are written, the q stream does not need them
+bool reset_weights(Bench& tb) {
+  tb.begin("reset_weights");
+  uint16_t r[256] = {};
+  const sp::Spectrum y = tb.random_spectrum(kYmax);
+  tb.write_spectrum(1, y, true, 0);
+  tb.pass(1, y, r, false);
+  return tb.end();
+}
+
 // passes back to back while the next block is written to the other buffer
 bool back_to_back(Bench& tb) {
   tb.begin("back_to_back");
@@ -503,7 +513,8 @@ bool repeat_pass(Bench& tb) {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Bench tb(static_cast<uint32_t>(seed_plusarg()));
-  const std::vector<Case> cases = {random_spectrum, extreme_spectrum, weight_edges, formed_weights,
-                                   sparse_spectrum, bin_order,        back_to_back, repeat_pass};
+  const std::vector<Case> cases = {random_spectrum, extreme_spectrum, weight_edges,
+                                   formed_weights,  sparse_spectrum,  bin_order,
+                                   reset_weights,   back_to_back,     repeat_pass};
   return run_cases(tb, cases);
 }
