@@ -442,7 +442,8 @@ gain and skew. The count goes up at every quiet update, up to 15, and is
 cleared by an update that is not quiet, by an override and by reset. Runs that
 give no gain or skew update leave it alone. CONVERGED is set at the end of a
 run when the offset count has reached CONV_WIN, the run was quiet for the
-offset, and the gain and skew count has reached CONV_EPOCHS. It is cleared at
+offset, and the gain and skew count has reached CONV_EPOCHS or neither gain
+nor skew is enabled. It is cleared at
 the end of a run that fails either.
 
 Readback
