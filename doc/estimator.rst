@@ -34,10 +34,14 @@ Timeline
 
 The estimator counts word slots from the first window after reset, every slot
 whether or not it holds a valid word, in an 11-bit slot counter that wraps
-every 2,048 slots. A capture can start only where the counter is 0, so there
+every 2,048 slots. A capture can start only where the counter is 512, so there
 is at most one block every 2,048 word slots. Windows are multiples of 1,024
 word slots long and start where the count since reset is a multiple of 1,024,
-so a capture never straddles a window start.
+so a capture never straddles a window start, and it lies in one qualifier
+block. The offset of 512 puts every completion 576 slots after a multiple of
+1,024, after the verdict of a window that ended there. With captures at 0 every
+completion would fall 64 slots after a window start, before its verdict, and
+every block would be dropped at the shortest windows.
 
 .. list-table::
    :header-rows: 1
@@ -57,21 +61,25 @@ The completion instant is fixed at 4,160 word slots after the capture start,
 so the block's fate does not depend on the engines' own latency. Every engine
 is sized to finish its work on one block within 2,048 word slots.
 
-A capture starts at every slot where the counter is 0, except while weights
+A capture starts at every slot where the counter is 512, except while weights
 are being formed (below). Every capture is counted
 as used or dropped at its completion. The block is dropped, and counted in
 EST_DROP, when any of these holds:
 
 * one of its 32 words was not accepted by the word gate of the statistics
-  (invalid, overranged or next to such a word, in a tripped sub-block, or a
-  bypass word);
-* the qualifier block that holds it is blind (:doc:`interface`, qualifier);
+  (:doc:`microarchitecture`), is a bypass word, or carries an overrange flag
+  in any lane;
+* the qualifier block that holds it fails any of the qualifier's block tests
+  (:doc:`microarchitecture`, qualifier);
 * its completion falls after a window end and no later than the verdict of
   that window;
-* a swap that changed gain or skew happened between its capture start and its
-  completion, an override included;
-* an estimator epoch ended, or weight forming started, between its capture
-  start and its completion.
+* a restart (below) took effect after its capture start and no later than
+  its completion;
+* an estimator epoch ended after its capture start and no later than its
+  completion.
+
+Within one word slot a restart takes effect first, then a verdict with its
+fold and any epoch end, then a completion, then a capture start.
 
 Otherwise the block is used, and in every epoch after the first its
 cross-spectral sums are added to the window sums. A block is attributed to the
@@ -101,7 +109,8 @@ Window
    x[n]   = (s[n] * win[n] + 2^11) >>> 12                  16 bits signed
 
 ``win`` is the periodic Blackman window, rounded to nearest and clamped at 0,
-15 bits unsigned. It is a generated constant table. ``x`` lies in
+15 bits unsigned. It is a generated constant table, computed in double
+precision (``win[98]`` comes from 5,923.500027). ``x`` lies in
 ``[-32767, 32759]``.
 
 Packing
@@ -243,16 +252,16 @@ For ``f = 1 .. 255`` a block that passes the rule of the timeline adds to the we
 ``P[f] += sat48u( (q[f] << 2E) >>> 16 )``, saturating at ``2^48 - 1``. ``P[0]``
 and ``P[256]`` are masked at every ``NUM_CH`` and are not kept. A saturated
 ``P[f]`` gives that bin a weight near zero, which is harmless, so it sets no
-flag.
+flag. ``P`` is zero after reset.
 
 Folding
 ~~~~~~~
 
 At its completion a used block's sums are scaled by its exponent and added to
-the window sums, ``x_win += sh(x_blk, 16 - 2E)`` for each of the seven sums
-of each mode, in 64-bit signed arithmetic that saturates at
-``[-2^63, 2^63 - 1]`` and sets the estimator's sticky saturation flag
-(STICKY.EST_SAT). The window sums and the epoch sums are 64 bits signed.
+the window sums, ``x_win = sat64(x_win + sh(x_blk, 16 - 2E))`` for each of the
+seven sums of each mode. The sum is formed exactly (the shifted block sum can
+reach 76 bits) and then saturated to ``[-2^63, 2^63 - 1]``, and a saturation
+sets the estimator's sticky flag (STICKY.EST_SAT). The window sums and the epoch sums are 64 bits signed.
 
 At the verdict of a window the window sums fold into the epoch sums with the
 same saturating add when the window is eligible (:doc:`loop`), and are cleared
@@ -273,20 +282,28 @@ schedule is in its cold phase (:doc:`loop`). ``EST_LOG2`` and
 
 When an epoch ends:
 
-1. ``tic_loop`` is told, with the verdict, that the run ends an epoch, and it
+1. ``tic_loop`` is told, with the verdict, that the run ends an epoch (the
+   first epoch excepted), and it
    reads the epoch sums during the run. They do not change until the next
    verdict.
-2. Weights are formed from ``P`` (below). No capture starts until they are
-   complete, and every block in flight is dropped.
-3. ``P`` and the used-block count of the epoch are cleared, and the epoch
-   counter EST_EPOCH counts up.
+2. Every block in flight is dropped, and no capture and no cross-spectral
+   pass starts until new weights are formed. A pass that is running at the
+   epoch end runs to its end, and its block still adds to ``P`` under the rule
+   of the timeline.
+3. Weights are formed from ``P`` (below), starting in the cycle after that
+   pass ends, or after the epoch end when no pass runs. ``P`` is cleared as
+   they are formed, and the epoch counter EST_EPOCH counts up.
 
-The epoch sums and the epoch's used-block count are cleared at the next
-verdict, before that verdict's fold. The epoch sums, the window sums and the
-count are also cleared, and every block in flight is dropped, at a swap that
-takes a loop result with a gain or skew update and at an override, so an epoch
-restarts under the set that its blocks measure. ``P`` and the weights are kept
-across such a restart.
+The epoch sums and the epoch's folded-block count are cleared at the next
+verdict, before that verdict's fold.
+
+A restart is a swap that takes a loop result with a gain or skew update, or an
+override. It takes effect in the word slot where the first word of the window
+that it starts reaches ``tic_stats``. The epoch sums, the window sums and the
+folded-block count are cleared, and every block in flight is dropped, so an
+epoch restarts under the set that its blocks measure. ``P`` and the weights are
+kept across a restart. Gain and skew change at no other swap, because a loop
+run that gives no gain or skew update writes their committed values.
 
 Weights
 ~~~~~~~
@@ -303,7 +320,8 @@ Weights
 1 to 255 hold about half of the 512. The quotient is formed by a restoring
 divider, one bit per cycle, so weight forming takes about 5,000 cycles. The
 new ``r`` replaces the old one only when it is complete, and it is in force for
-every block captured after that.
+every block captured after that. Before the first forming every weight is 0,
+which the first epoch never uses.
 
 Solve and update
 ----------------
@@ -326,13 +344,23 @@ Normalisation and hold
 
 .. code-block:: text
 
-   mx   = bitwise OR of |Ure|, |Uim|, |Vre|, |Vim|, S0, |S1|, S2
-   ns   = lo(mx) - 30
-   x'   = sh(x, ns)   for each of the seven sums        32 bits signed
+   m0   = bitwise OR of |Ure|, |Uim|, max(S0, 0)
+   m1   = bitwise OR of |Vre|, |Vim|, |S1|
+   m2   = max(S2, 0)
+   ns   = max(lo(m0) - 29, lo(m1) - 37, lo(m2) - 45)    over the nonzero m
+   U'   = rnd(U, ns)         S0' = rnd(S0, ns)
+   V'   = rnd(V, ns + 8)     S1' = rnd(S1, ns + 8)
+   S2'  = rnd(S2, ns + 16)
    det  = S0' S2' - S1' S1'
    D    = S0' S2'
 
-A mode is held, and its ``a`` and ``beta`` are zero, when ``mx = 0``, when
+The three groups take shifts 8 bits apart because ``|nu|`` reaches 256, so each
+keeps its own precision, and every primed value has a magnitude of at most
+``2^30``. In primed values the system reads
+``[S0' S1'; S1' S2'] [a; 2^8 beta] = [U'; V']``.
+
+A mode is held, and its ``a`` and ``beta`` are zero, when ``m0``, ``m1`` and
+``m2`` are all 0, when
 ``S0' <= 0`` or ``S2' <= 0``, when ``det <= 0``, or when
 ``lo(det) + HOLD_LOG2 < lo(D)``, that is when the normalised determinant
 ``det / D`` is below about ``2^-HOLD_LOG2``. A tone or a narrow band whose
@@ -347,14 +375,14 @@ For a mode that is not held, with ``ed = lo(det)`` and
 
 .. code-block:: text
 
-   na   = S2' U - S1' V                   complex, 64 bits signed each part
-   nb   = S0' V - S1' U
+   na   = S2' U' - S1' V'                 complex, 64 bits signed each part
+   nb   = S0' V' - S1' U'                 2^8 beta det
    ea   = lo(max(|nare|, |naim|, 1)) - 23
    eb   = lo(max(|nbre|, |nbim|, 1)) - 23
    ma   = sh(na, ea)                      each part 25 bits signed
    mb   = sh(nb, eb)
    A    = sat32( rnd(ma rd, 24 + ed - ea - 28) )      a in 2^-28
-   B    = sat32( rnd(mb rd, 24 + ed - eb - 34) )      beta in 2^-34
+   B    = sat32( rnd(mb rd, 24 + ed - eb - 26) )      beta in 2^-34
 
 ``A`` is ``a_k`` in gain state units (``2^-28``, :doc:`loop`). ``B`` is
 ``beta_k`` in units of ``2^-34``.
@@ -400,8 +428,32 @@ the mode returns to tracking, and the tracking steps KG and KS of the STEP
 register after that. A run that does not end an epoch writes the committed
 gain and skew, so gain and skew move only at runs that end an epoch.
 
-A run that ends an epoch with every mode held, or the first epoch, gives no
-gain or skew update and does not count towards N_COLD or CONV_EPOCHS.
+A run that ends an epoch with every mode held gives no gain or skew update
+and does not count towards N_COLD or CONV_EPOCHS. The first epoch gives no run
+of its own.
+
+Convergence
+~~~~~~~~~~~
+
+CONVERGED needs both the offset count of :doc:`loop` (CONV_WIN quiet runs) and
+a count of quiet updates of gain and skew. An update is quiet when
+``|x4_c - x_c| < CONV_x`` for every channel of every enabled parameter among
+gain and skew. The count goes up at every quiet update, up to 15, and is
+cleared by an update that is not quiet, by an override and by reset. Runs that
+give no gain or skew update leave it alone. CONVERGED is set at the end of a
+run when the offset count has reached CONV_WIN, the run was quiet for the
+offset, and the gain and skew count has reached CONV_EPOCHS or neither gain
+nor skew is enabled. It is cleared at
+the end of a run that fails either.
+
+Readback
+~~~~~~~~
+
+EST_EPOCH counts epoch ends, the first included, and wraps at 16 bits.
+EST_USED is the folded-block count of the current epoch, and during the first
+epoch the count of blocks added to ``P``. EST_DROP counts dropped blocks and
+stops at ``2^32 - 1``. EST_HELD holds the held-mode mask of the last run that
+ended an epoch, bit ``k - 1`` for mode ``k``.
 
 Units
 -----
@@ -542,7 +594,9 @@ while ``o_busy`` is low. The last bin leaves within 1,500 cycles of
      - 5
      - ``E`` of the block of the pass
 
-A pass ends within 2,100 cycles of its ``i_start`` at every ``NUM_CH``.
+A pass ends within 2,040 cycles of its ``i_start`` at every ``NUM_CH``, so it
+is over before the next pass starts 2,048 cycles later. ``o_q_valid`` is never
+high in two consecutive cycles.
 
 ``tic_est_weight`` ports:
 
