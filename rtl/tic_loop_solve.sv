@@ -27,6 +27,8 @@ module tic_loop_solve
   localparam int OP_W = 32;
   localparam int PROD_W = 2 * OP_W;
   localparam int NORM_W = 32;
+  localparam int PRE_W = NORM_W + 1;
+  localparam int POS_W = 7;
   localparam int MAN_W = 25;
   localparam int REC_W = 24;
   localparam int LEAD_W = 6;
@@ -39,10 +41,13 @@ module tic_loop_solve
   localparam int TAG_STAGES = 5;
 
   // fixed shifts of the solve
-  localparam int NORM_SHIFT = 30;
+  localparam int GROUPS = 3;
+  localparam int GROUP_STEP = 8;
+  localparam int NORM_LEAD = 29;
+  localparam int NS_MIN = -NORM_LEAD - GROUP_STEP * (GROUPS - 1);
   localparam int MAN_SHIFT = 23;
   localparam int A_BIAS = 19;
-  localparam int B_BIAS = 13;
+  localparam int B_BIAS = 21;
   localparam int K_MIN = -32;
   localparam int K_MAX = 50;
   localparam int DFT_SHIFT = 14;
@@ -51,7 +56,8 @@ module tic_loop_solve
   localparam int TAB_SHIFT = 4 - CH_W;
 
   // phase lengths in cycles, less one
-  localparam int READ_LAST = EST_SUMS + 1;
+  localparam int SCAN_LAST = EST_SUMS + 1;
+  localparam int LOAD_LAST = EST_SUMS + 2;
   localparam int AB_LAST = 8;
   localparam int DFT_LAST = 4 * NUM_CH + 3;
   localparam int ROUND_LAST = NUM_CH - 1;
@@ -125,12 +131,29 @@ module tic_loop_solve
     return value[PROD_W-1] ? -value : value;
   endfunction
 
-  // sh(x, lead - 30)
-  function automatic logic signed [NORM_W-1:0] scale_sum(input prod_t value,
-                                                         input logic [LEAD_W-1:0] lead);
-    logic signed [PROD_W+NORM_SHIFT-1:0] wide;
-    wide = (PROD_W + NORM_SHIFT)'(value) <<< NORM_SHIFT;
-    return NORM_W'(wide >>> lead);
+  // group of each sum, U and S0, V and S1, S2
+  function automatic logic [1:0] group_of(input est_sum_e sel);
+    case (sel)
+      SUM_URE, SUM_UIM, SUM_S0: return 2'd0;
+      SUM_VRE, SUM_VIM, SUM_S1: return 2'd1;
+      default:                  return 2'd2;
+    endcase
+  endfunction
+
+  // magnitude that a sum adds to the or of its group, S0 and S2 only when positive
+  function automatic logic [PROD_W-1:0] group_mag(input prod_t value, input est_sum_e sel);
+    if ((sel == SUM_S0 || sel == SUM_S2) && value[PROD_W-1]) begin
+      return '0;
+    end
+    return magnitude(value);
+  endfunction
+
+  // sh(x, ns - 1) for ns in [NS_MIN, NS_MIN + 2^POS_W - 1], with pos = ns - NS_MIN
+  function automatic logic signed [PRE_W-1:0] scale_sum(input prod_t value,
+                                                        input logic [POS_W-1:0] pos);
+    logic signed [PROD_W-NS_MIN:0] wide;
+    wide = (PROD_W - NS_MIN + 1)'(value) <<< (1 - NS_MIN);
+    return PRE_W'(wide >>> pos);
   endfunction
 
   // sh(x, lead - 23)
@@ -193,9 +216,20 @@ module tic_loop_solve
   est_sum_e                     sum_sel_r;
   logic                         sum_scan_r;
   prod_t                        sum_r;
-  logic        [    PROD_W-1:0] mx_r;
-  logic        [    LEAD_W-1:0] mx_lead_r;
-  logic                         mx_zero_r;
+
+  // normalisation
+  logic        [    PROD_W-1:0] group_or_r    [    GROUPS];
+  logic        [    LEAD_W-1:0] group_lead_r  [    GROUPS];
+  logic        [    GROUPS-1:0] group_zero_r;
+  logic                         sums_zero_r;
+  logic                         s0_neg_r;
+  logic                         s2_neg_r;
+  shift_t                       ns_cand       [    GROUPS];
+  shift_t                       ns;
+  logic        [     POS_W-1:0] pos_r         [    GROUPS];
+  logic                         pre_valid_r;
+  est_sum_e                     pre_sel_r;
+  logic signed [     PRE_W-1:0] pre_r;
   logic signed [    NORM_W-1:0] norm_r        [  EST_SUMS];
 
   // multiplier issue and tags
@@ -265,14 +299,15 @@ module tic_loop_solve
 
   always_comb begin
     case (phase_r)
-      PH_SCAN, PH_LOAD: phase_end = count_r == CNT_W'(READ_LAST);
-      PH_LEAD:          phase_end = 1'b1;
-      PH_PROD:          phase_end = div_done;
-      PH_AB:            phase_end = count_r == CNT_W'(AB_LAST);
-      PH_DFT:           phase_end = count_r == CNT_W'(DFT_LAST);
-      PH_ROUND:         phase_end = count_r == CNT_W'(ROUND_LAST);
-      PH_TE:            phase_end = count_r == CNT_W'(TE_LAST);
-      default:          phase_end = 1'b0;
+      PH_SCAN:  phase_end = count_r == CNT_W'(SCAN_LAST);
+      PH_LOAD:  phase_end = count_r == CNT_W'(LOAD_LAST);
+      PH_LEAD:  phase_end = 1'b1;
+      PH_PROD:  phase_end = div_done;
+      PH_AB:    phase_end = count_r == CNT_W'(AB_LAST);
+      PH_DFT:   phase_end = count_r == CNT_W'(DFT_LAST);
+      PH_ROUND: phase_end = count_r == CNT_W'(ROUND_LAST);
+      PH_TE:    phase_end = count_r == CNT_W'(TE_LAST);
+      default:  phase_end = 1'b0;
     endcase
   end
 
@@ -338,9 +373,11 @@ module tic_loop_solve
     if (!i_rst_n) begin
       rd_valid_r  <= 1'b0;
       sum_valid_r <= 1'b0;
+      pre_valid_r <= 1'b0;
     end else begin
       rd_valid_r  <= o_sum_rd;
       sum_valid_r <= rd_valid_r;
+      pre_valid_r <= sum_valid_r && !sum_scan_r;
     end
   end
 
@@ -352,18 +389,50 @@ module tic_loop_solve
     sum_r      <= i_sum_data;
 
     if (phase_r == PH_IDLE || phase_r == PH_DFT) begin
-      mx_r <= '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        group_or_r[g] <= '0;
+      end
     end else if (sum_valid_r && sum_scan_r) begin
-      mx_r <= mx_r | magnitude(sum_r);
+      group_or_r[group_of(sum_sel_r)] <= group_or_r[group_of(sum_sel_r)] |
+          group_mag(sum_r, sum_sel_r);
+    end
+
+    if (sum_valid_r && sum_scan_r && sum_sel_r == SUM_S0) begin
+      s0_neg_r <= sum_r[PROD_W-1];
+    end
+    if (sum_valid_r && sum_scan_r && sum_sel_r == SUM_S2) begin
+      s2_neg_r <= sum_r[PROD_W-1];
     end
 
     if (phase_r == PH_LEAD) begin
-      mx_lead_r <= lead_one(mx_r);
-      mx_zero_r <= mx_r == '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        group_lead_r[g] <= lead_one(group_or_r[g]);
+        group_zero_r[g] <= group_or_r[g] == '0;
+      end
+    end
+    sums_zero_r <= group_zero_r == '1;
+
+    for (int g = 0; g < GROUPS; g++) begin
+      pos_r[g] <= POS_W'(ns + shift_t'(GROUP_STEP * g - NS_MIN));
     end
 
-    if (sum_valid_r && !sum_scan_r) begin
-      norm_r[sum_sel_r] <= scale_sum(sum_r, mx_lead_r);
+    pre_sel_r <= sum_sel_r;
+    pre_r     <= scale_sum(sum_r, pos_r[group_of(sum_sel_r)]);
+
+    // rnd(x, n) is taken as (sh(x, n - 1) + 1) >>> 1, which holds for n <= 0 as well
+    if (pre_valid_r) begin
+      norm_r[pre_sel_r] <= NORM_W'((pre_r + PRE_W'(1)) >>> 1);
+    end
+  end
+
+  // ns, where a group that is zero gives the lowest shift
+  always_comb begin
+    ns = shift_t'(NS_MIN);
+    for (int g = 0; g < GROUPS; g++) begin
+      ns_cand[g] = shift_t'(group_lead_r[g]) - shift_t'(NORM_LEAD + GROUP_STEP * g);
+      if (!group_zero_r[g] && ns_cand[g] > ns) begin
+        ns = ns_cand[g];
+      end
     end
   end
 
@@ -568,8 +637,9 @@ module tic_loop_solve
   end
 
   // hold test
-  assign held_now = mx_zero_r || norm_r[SUM_S0] <= 0 || norm_r[SUM_S2] <= 0 || !det_pos_r ||
-      (7)'(det_lead_r) + (7)'(hold_log2_r) < (7)'(d_lead_r);
+  // a negative S0 or S2 lies outside the range of its group and is tested before the shift
+  assign held_now = sums_zero_r || s0_neg_r || s2_neg_r || norm_r[SUM_S0] <= 0 ||
+      norm_r[SUM_S2] <= 0 || !det_pos_r || (7)'(det_lead_r) + (7)'(hold_log2_r) < (7)'(d_lead_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -1,5 +1,7 @@
 #include "tic_model_spectral.h"
 
+#include <algorithm>
+#include <climits>
 #include <cmath>
 
 namespace tic {
@@ -290,7 +292,8 @@ uint32_t power(const Spectrum& y, int f) {
 void power_add(uint64_t p[256], const Spectrum& y) {
   const uint64_t top = (uint64_t{1} << 48) - 1;
   for (int f = 1; f < 256; ++f) {
-    const unsigned __int128 term = (static_cast<unsigned __int128>(power(y, f)) << (2 * y.exp)) >> 16;
+    const unsigned __int128 q = power(y, f);
+    const unsigned __int128 term = (q << (2 * y.exp)) >> 16;
     const uint64_t add = term > top ? top : static_cast<uint64_t>(term);
     const uint64_t sum = p[f] + add;
     p[f] = sum > top ? top : sum;
@@ -330,26 +333,27 @@ void form_weights(const uint64_t p[256], int num_ch, int floor_log2, uint16_t r[
 
 ModeEst solve_mode(const ModeSums& epoch, int hold_log2) {
   ModeEst est{true, 0, 0, 0, 0};
-  const int64_t raw[7] = {epoch.ure, epoch.uim, epoch.vre, epoch.vim,
-                          epoch.s0,  epoch.s1,  epoch.s2};
+  auto mag = [](int64_t v) {
+    return v < 0 ? uint64_t{0} - static_cast<uint64_t>(v) : static_cast<uint64_t>(v);
+  };
+  auto pos = [](int64_t v) { return v > 0 ? static_cast<uint64_t>(v) : uint64_t{0}; };
 
-  // normalisation
-  uint64_t mx = 0;
-  for (int64_t v : raw) {
-    const uint64_t mag = v < 0 ? uint64_t{0} - static_cast<uint64_t>(v) : static_cast<uint64_t>(v);
-    mx |= mag;
-  }
-  if (mx == 0) return est;
-  const int ns = lo(mx) - 30;
-  int64_t n[7];
-  for (int i = 0; i < 7; ++i) n[i] = static_cast<int64_t>(sh128(raw[i], ns));
-  const int64_t ure = n[0];
-  const int64_t uim = n[1];
-  const int64_t vre = n[2];
-  const int64_t vim = n[3];
-  const int64_t s0 = n[4];
-  const int64_t s1 = n[5];
-  const int64_t s2 = n[6];
+  // grouped normalisation, the V and S1 group 8 bits and S2 16 bits below the U group
+  const uint64_t m0 = mag(epoch.ure) | mag(epoch.uim) | pos(epoch.s0);
+  const uint64_t m1 = mag(epoch.vre) | mag(epoch.vim) | mag(epoch.s1);
+  const uint64_t m2 = pos(epoch.s2);
+  if (m0 == 0 && m1 == 0 && m2 == 0) return est;
+  int ns = INT32_MIN;
+  if (m0) ns = std::max(ns, lo(m0) - 29);
+  if (m1) ns = std::max(ns, lo(m1) - 37);
+  if (m2) ns = std::max(ns, lo(m2) - 45);
+  const int64_t ure = rnd(epoch.ure, ns);
+  const int64_t uim = rnd(epoch.uim, ns);
+  const int64_t s0 = rnd(epoch.s0, ns);
+  const int64_t vre = rnd(epoch.vre, ns + 8);
+  const int64_t vim = rnd(epoch.vim, ns + 8);
+  const int64_t s1 = rnd(epoch.s1, ns + 8);
+  const int64_t s2 = rnd(epoch.s2, ns + 16);
 
   // hold test
   if (s0 <= 0 || s2 <= 0) return est;
@@ -365,16 +369,16 @@ ModeEst solve_mode(const ModeSums& epoch, int hold_log2) {
   const i128 naim = i128{s2} * uim - i128{s1} * vim;
   const i128 nbre = i128{s0} * vre - i128{s1} * ure;
   const i128 nbim = i128{s0} * vim - i128{s1} * uim;
-  auto mag = [](i128 v) { return v < 0 ? -v : v; };
+  auto abs128 = [](i128 v) { return v < 0 ? -v : v; };
   auto exponent = [&](i128 a, i128 b) {
-    i128 m = mag(a) > mag(b) ? mag(a) : mag(b);
+    i128 m = abs128(a) > abs128(b) ? abs128(a) : abs128(b);
     if (m < 1) m = 1;
     return lo(static_cast<uint64_t>(m)) - 23;
   };
   const int ea = exponent(nare, naim);
   const int eb = exponent(nbre, nbim);
   const int ka = 24 + ed - ea - 28;
-  const int kb = 24 + ed - eb - 34;
+  const int kb = 24 + ed - eb - 26;
   auto scaled = [&](i128 num, int e, int k) {
     const i128 prod = sh128(num, e) * rd;
     if (k <= 0) return sat32(sh128(prod, k));

@@ -1,5 +1,5 @@
 UNIT := loop
-BUILD_DIR ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)/build/loop_epoch
+BUILD_DIR ?= $(ROOT)/build/loop_epoch
 
 # NUM_CH of the three builds
 SETS := 4 8 16

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <complex>
@@ -42,7 +43,7 @@ constexpr double kGainIntoSkew = 0.05;
 
 // cycles from the start pulse to the done pulse, from the phase lengths of the engine
 long expected_cycles() {
-  const long mode = 9 + 1 + 9 + 33 + 9 + (4 * NUM_CH + 4);
+  const long mode = 9 + 1 + 10 + 33 + 9 + (4 * NUM_CH + 4);
   return 1 + kModes * mode + NUM_CH + (2 * NUM_CH + 4);
 }
 
@@ -58,11 +59,19 @@ struct Result {
   bool update;
 };
 
+// a negative S0 or S2 rounds to a primed value of at most zero, so the mode is held; the rule is
+// applied here because the model shifts such a sum left in 64 bits, where it can wrap to a
+// positive value
+sp::ModeEst mode_estimate(const sp::ModeSums& sums, int hold) {
+  if (sums.s0 < 0 || sums.s2 < 0) return sp::ModeEst{true, 0, 0, 0, 0};
+  return sp::solve_mode(sums, hold);
+}
+
 Result model_solve(const std::vector<sp::ModeSums>& sums, int hold) {
   std::vector<sp::ModeEst> est;
   Result r{};
   for (int k = 0; k < kModes; ++k) {
-    est.push_back(sp::solve_mode(sums[k], hold));
+    est.push_back(mode_estimate(sums[k], hold));
     if (est.back().held) r.held |= 1u << k;
   }
   sp::channel_estimates(est, NUM_CH, r.ge, r.te);
@@ -72,7 +81,9 @@ Result model_solve(const std::vector<sp::ModeSums>& sums, int hold) {
 
 // the same fit in long double, gain in 2^-28 and skew in 2^-26 sample period, with a bound on
 // the error of the integer solve: each of the seven sums loses less than one unit when it is
-// normalised to 32 bits, and the mantissas and the reciprocal add a few parts in 2^23
+// normalised to 32 bits in its group, the mantissas and the reciprocal add a few parts in 2^23,
+// the cw and sw entries are off by up to half a unit in 2^14, and 20861 / 2^16 misses 1 / pi by
+// 1.2 parts in 10^5
 struct DoubleSolve {
   long double ge[NUM_CH];
   long double te[NUM_CH];
@@ -91,15 +102,23 @@ DoubleSolve double_solve(const std::vector<sp::ModeSums>& sums, unsigned held) {
   for (int k = 1; k <= kModes; ++k) {
     if (held & (1u << (k - 1))) continue;
     const sp::ModeSums& m = sums[k - 1];
-    uint64_t mx = 0;
-    for (int64_t v : {m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2}) {
-      mx |= v < 0 ? uint64_t{0} - static_cast<uint64_t>(v) : static_cast<uint64_t>(v);
+    auto mag = [](int64_t v) {
+      return v < 0 ? uint64_t{0} - static_cast<uint64_t>(v) : static_cast<uint64_t>(v);
+    };
+    const uint64_t group[3] = {mag(m.ure) | mag(m.uim) | mag(std::max<int64_t>(m.s0, 0)),
+                               mag(m.vre) | mag(m.vim) | mag(m.s1),
+                               mag(std::max<int64_t>(m.s2, 0))};
+    int ns = -1000;
+    for (int g = 0; g < 3; ++g) {
+      if (group[g] != 0) ns = std::max(ns, sp::lo(group[g]) - 29 - 8 * g);
     }
-    const int ns = sp::lo(mx) - 30;
-    auto n = [&](int64_t v) { return std::ldexp(static_cast<long double>(v), -ns); };
-    const long double s0 = n(m.s0), s1 = n(m.s1), s2 = n(m.s2);
-    const cplx u(n(m.ure), n(m.uim)), v(n(m.vre), n(m.vim));
+    auto n = [&](int64_t v, int g) {
+      return std::ldexp(static_cast<long double>(v), -ns - 8 * g);
+    };
+    const long double s0 = n(m.s0, 0), s1 = n(m.s1, 1), s2 = n(m.s2, 2);
+    const cplx u(n(m.ure, 0), n(m.uim, 0)), v(n(m.vre, 1), n(m.vim, 1));
     const long double det = s0 * s2 - s1 * s1;
+    // the primed system solves for a and 2^8 beta
     const cplx a = (s2 * u - s1 * v) / det;
     const cplx beta = (s0 * v - s1 * u) / det;
     const long double side = std::fabs(u.real()) + std::fabs(u.imag()) + std::fabs(v.real()) +
@@ -113,11 +132,16 @@ DoubleSolve double_solve(const std::vector<sp::ModeSums>& sums, unsigned held) {
     for (int c = 0; c < NUM_CH; ++c) {
       const cplx rot = std::polar(1.0L, 2 * pi * k * c / NUM_CH);
       d.ge[c] += mult * std::real(a * rot) * std::ldexp(1.0L, 28);
-      d.te[c] += mult * std::imag(beta * rot) * (256 / pi) * std::ldexp(1.0L, 26);
+      d.te[c] += mult * std::imag(beta * rot) * (1 / pi) * std::ldexp(1.0L, 26);
       d.ge_tol[c] += mult * 2 * (ea * std::ldexp(1.0L, 28) + 1);
-      d.te_tol[c] += mult * 2 * (eb * (256 / pi) * std::ldexp(1.0L, 26) + 1);
+      d.te_tol[c] += mult * 2 * (eb * (1 / pi) * std::ldexp(1.0L, 26) + 1);
+      d.ge_tol[c] += mult * (std::fabs(a.real()) + std::fabs(a.imag())) * std::ldexp(1.0L, 13);
+      d.te_tol[c] += mult * (std::fabs(beta.real()) + std::fabs(beta.imag())) * (1 / pi) *
+                     std::ldexp(1.0L, 11);
     }
   }
+  const long double scale_error = std::fabs(20861 * pi / 65536 - 1);
+  for (int c = 0; c < NUM_CH; ++c) d.te_tol[c] += std::fabs(d.te[c]) * scale_error + 1;
   return d;
 }
 
@@ -294,22 +318,24 @@ int64_t scaled(std::mt19937& rng, int exp) {
   return static_cast<int64_t>(std::ldexp(unit(rng), exp));
 }
 
-// a well-posed mode at a random scale, with numerators far above or below it at times
+// a well-posed mode at a random scale, S2 up to 2^16 above S0 as the squared signed bin allows,
+// with numerators far above or below it at times
 sp::ModeSums random_solvable(std::mt19937& rng) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
-  const int e = 2 + rng() % 60;
+  const int spread = rng() % 9;
+  const int e = 2 + rng() % (60 - 2 * spread);
   sp::ModeSums m{};
   const double s0 = std::ldexp(0.25 + 0.75 * unit(rng), e);
-  const double s2 = std::ldexp(0.25 + 0.75 * unit(rng), e);
+  const double s2 = std::ldexp(0.25 + 0.75 * unit(rng), e + 2 * spread);
   const double rho = 2 * unit(rng) - 1;
   m.s0 = static_cast<int64_t>(s0);
   m.s2 = static_cast<int64_t>(s2);
   m.s1 = static_cast<int64_t>(rho * std::sqrt(s0 * s2));
-  const int eu = std::min(62, std::max(0, e - 40 + static_cast<int>(rng() % 60)));
+  const int eu = std::min(62 - spread, std::max(0, e - 40 + static_cast<int>(rng() % 60)));
   m.ure = scaled(rng, eu);
   m.uim = scaled(rng, eu);
-  m.vre = scaled(rng, eu);
-  m.vim = scaled(rng, eu);
+  m.vre = scaled(rng, eu + spread);
+  m.vim = scaled(rng, eu + spread);
   return m;
 }
 
@@ -367,30 +393,34 @@ sp::ModeSums held_mode(std::mt19937& rng, HoldKind kind, int hold, bool* held) {
     case kS2Negative:
       m.s2 = -(int64_t{1} << (rng() % 63));
       break;
+    // S1 and S2 at 2^8 and 2^16 times their primed values, as in the normalisation
     case kDetZero: {
-      const int e = rng() % 62;
-      m.s0 = m.s1 = m.s2 = int64_t{1} << e;
+      const int e = rng() % 47;
+      m.s0 = int64_t{1} << e;
+      m.s1 = int64_t{1} << (e + 8);
+      m.s2 = int64_t{1} << (e + 16);
       if (rng() % 2) m.s1 = -m.s1;
       break;
     }
     case kDetNegative:
       m.s0 = 1000003;
-      m.s2 = 999999;
-      m.s1 = 1000002;
+      m.s2 = int64_t{999999} << 16;
+      m.s1 = int64_t{1000002} << 8;
       break;
     case kEdgeKept:
     case kEdgeHeld: {
-      // the largest sum has its leading one at bit 30, so the normalisation shift is zero
-      const int64_t s0 = int64_t{1} << 30;
-      const int64_t s2 = s0 + static_cast<int64_t>(rng() % (1 << 29));
+      // S0 has its leading one at bit 29 and S1 and S2 are exact multiples of 2^8 and 2^16, so
+      // the normalisation shift is zero and the primed sums are known
+      const int64_t s0 = (int64_t{1} << 29) + static_cast<int64_t>(rng() % (1 << 28));
+      const int64_t s2 = (int64_t{1} << 29) + static_cast<int64_t>(rng() % (1 << 28));
       const int64_t d = s0 * s2;
       const int lo_d = sp::lo(static_cast<uint64_t>(d));
       const int target = kind == kEdgeKept ? lo_d - hold : lo_d - hold - 1;
       const int64_t want = 3 * (int64_t{1} << (target - 1));
       const int64_t s1 = static_cast<int64_t>(std::sqrt(static_cast<long double>(d - want)));
       m.s0 = s0;
-      m.s2 = s2;
-      m.s1 = rng() % 2 ? s1 : -s1;
+      m.s2 = s2 << 16;
+      m.s1 = (rng() % 2 ? s1 : -s1) * 256;
       m.ure = m.uim = m.vre = m.vim = 12345;
       const int64_t det = d - s1 * s1;
       if (sp::lo(static_cast<uint64_t>(det)) != target) std::printf("  edge case misbuilt\n");
@@ -414,7 +444,8 @@ bool hold_kinds(Bench& tb) {
       tb.sums()[k] = held_mode(tb.rng(), kind, hold, &held);
       if (k % 2 == 1 && kind != kEdgeKept && kind != kEdgeHeld) {
         tb.sums()[k] = random_solvable(tb.rng());
-        tb.sums()[k].s0 = tb.sums()[k].s2 = int64_t{1} << 40;
+        tb.sums()[k].s0 = int64_t{1} << 40;
+        tb.sums()[k].s2 = int64_t{1} << 56;
         tb.sums()[k].s1 = 0;
         held = false;
       }
@@ -444,6 +475,114 @@ bool hold_kinds(Bench& tb) {
   return tb.end();
 }
 
+// x 2^shift, with noise below the rounding point or the low bits dropped
+int64_t at_shift(std::mt19937& rng, int64_t primed, int shift) {
+  if (shift <= 0) return primed >> -shift;
+  const int64_t step = int64_t{1} << (shift - 1);
+  const uint64_t raw = (static_cast<uint64_t>(rng()) << 32) | rng();
+  return primed * (step * 2) + static_cast<int64_t>(raw % static_cast<uint64_t>(2 * step)) - step;
+}
+
+// largest magnitude of a primed value whose raw sum at the shift still fits 64 bits
+int64_t primed_cap(int shift) {
+  return int64_t{1} << std::max(0, std::min(30, 62 - std::max(shift, 0)));
+}
+
+// each of the three groups in turn sets the shift, over its whole range, with the sums of the
+// other groups just inside their own range or empty, and S0 or S2 negative beyond every range
+bool group_shifts(Bench& tb) {
+  tb.begin("group_shifts");
+  std::mt19937& rng = tb.rng();
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int solved[3] = {};
+  for (int run = 0; run < 240; ++run) {
+    for (int k = 0; k < kModes; ++k) {
+      const int g = (run + k) % 3;
+      const bool on_s = run % 4 < 2;
+      const int lead_max = g == 2 || (g == 0 && on_s) ? 62 : 63;
+      const int lead = run % 16 == 0 ? lead_max : rng() % (lead_max + 1);
+      const int ns = lead - 29 - 8 * g;
+      auto primed = [&](int g2, double scale) {
+        const double cap = static_cast<double>(primed_cap(ns + 8 * g2));
+        return static_cast<int64_t>(scale * cap * (0.25 + 0.75 * unit(rng)));
+      };
+      sp::ModeSums m{};
+      const double rho = 2 * unit(rng) - 1;
+      const int64_t s0 = primed(0, 1.0);
+      const int64_t s2 = primed(2, 1.0);
+      const int64_t cap1 = primed_cap(ns + 8) - 1;
+      const int64_t s1 =
+          std::clamp(static_cast<int64_t>(rho * std::sqrt(1.0 * s0 * s2)), -cap1, cap1);
+      m.s0 = at_shift(rng, s0, ns);
+      m.s1 = at_shift(rng, s1, ns + 8);
+      m.s2 = at_shift(rng, s2, ns + 16);
+      m.ure = at_shift(rng, primed(0, 2 * unit(rng) - 1), ns);
+      m.uim = at_shift(rng, primed(0, 2 * unit(rng) - 1), ns);
+      m.vre = at_shift(rng, primed(1, 2 * unit(rng) - 1), ns + 8);
+      m.vim = at_shift(rng, primed(1, 2 * unit(rng) - 1), ns + 8);
+
+      // the leading sum of the group, all ones so that it rounds up to 2^30, or a single one
+      const uint64_t top = uint64_t{1} << lead;
+      int64_t peak = static_cast<int64_t>(run % 2 ? top | (top - 1) : top);
+      if (lead == 63) {
+        peak = INT64_MIN;
+      } else if (rng() % 2 && !(on_s && g != 1)) {
+        peak = -peak;
+      }
+      switch (g) {
+        case 0:
+          if (on_s) {
+            m.s0 = peak;
+          } else {
+            m.ure = peak;
+          }
+          break;
+        case 1:
+          if (on_s) {
+            m.s1 = peak;
+          } else {
+            m.vim = peak;
+          }
+          break;
+        default:
+          m.s2 = peak;
+          break;
+      }
+
+      // an empty group, or S0 or S2 negative and far beyond the range of its own group
+      switch (run % 11) {
+        case 3:
+          if (g != 1) m.vre = m.vim = m.s1 = 0;
+          break;
+        case 5:
+          if (g != 0) m.ure = m.uim = m.s0 = 0;
+          break;
+        case 7:
+          if (g == 1) {
+            m.ure = m.uim = 0;
+            m.s0 = INT64_MIN + static_cast<int64_t>(rng() % 1000);
+          }
+          break;
+        case 9:
+          if (g == 0) m.s2 = -(int64_t{1} << (40 + rng() % 23));
+          break;
+        default:
+          break;
+      }
+      tb.sums()[k] = m;
+      if (!mode_estimate(m, 40).held) ++solved[g];
+    }
+    tb.solve_and_compare(40);
+  }
+  for (int g = 0; g < 3; ++g) {
+    tb.check(solved[g] > 10 * kModes, "group %d set the shift of only %d solved modes", g,
+             solved[g]);
+  }
+  std::printf("  group_shifts: %d, %d and %d solved modes with the shift set by each group\n",
+              solved[0], solved[1], solved[2]);
+  return tb.end();
+}
+
 // numerators far above the diagonal drive A and B into saturation
 bool saturation(Bench& tb) {
   tb.begin("saturation");
@@ -453,19 +592,23 @@ bool saturation(Bench& tb) {
   for (int run = 0; run < 200; ++run) {
     const int sign = run % 4;
     for (auto& m : tb.sums()) {
-      const int e = 1 + tb.rng()() % 30;
+      // U reaches S0 times 2^4 to 2^27, and V as much above S1 and S2, short of the point where
+      // S0 and S2 vanish in the normalisation
+      const bool rail = run % 5 == 0;
+      const int e = rail ? 36 + tb.rng()() % 7 : 1 + tb.rng()() % 27;
+      const uint64_t raw = (static_cast<uint64_t>(tb.rng()()) << 32) | tb.rng()();
       m.s0 = int64_t{1} << e;
-      m.s2 = int64_t{1} << e;
-      m.s1 = run % 3 == 0 ? 0 : static_cast<int64_t>(tb.rng()() % (1u << (e > 1 ? e - 1 : 1)));
-      const int64_t big = run % 5 == 0 ? INT64_MAX : int64_t{1} << (40 + tb.rng()() % 23);
+      m.s2 = int64_t{1} << (e + 16);
+      m.s1 = run % 3 == 0 ? 0 : static_cast<int64_t>(raw % (uint64_t{1} << (e + 7)));
+      const int64_t big = rail ? INT64_MAX >> 8 : int64_t{1} << (e + 4 + tb.rng()() % 24);
       m.ure = sign & 1 ? -big : big;
-      m.uim = run % 7 == 0 ? INT64_MIN : (sign & 2 ? big : -big);
-      m.vre = sign & 2 ? -big : big;
-      m.vim = run % 6 == 0 ? 0 : big;
+      m.uim = run % 7 == 0 && rail ? INT64_MIN >> 8 : (sign & 2 ? big : -big);
+      m.vre = (sign & 2 ? -big : big) * 256;
+      m.vim = run % 6 == 0 ? 0 : big * 256;
       if (run % 10 == 9) m = random_solvable(tb.rng());
     }
     for (const auto& m : tb.sums()) {
-      const sp::ModeEst est = sp::solve_mode(m, 40);
+      const sp::ModeEst est = mode_estimate(m, 40);
       if (!est.held && (std::llabs(est.are) == kSat32 || std::llabs(est.bre) == kSat32 ||
                         est.are == -kSat32 - 1 || est.bim == -kSat32 - 1)) {
         ++sat_seen;
@@ -667,7 +810,7 @@ bool protocol(Bench& tb) {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Bench tb(static_cast<uint32_t>(seed_plusarg()));
-  const std::vector<Case> cases = {protocol, random_full, random_posed, hold_kinds, saturation,
-                                   realistic};
+  const std::vector<Case> cases = {protocol,   random_full, random_posed, hold_kinds,
+                                   group_shifts, saturation,  realistic};
   return run_cases(tb, cases);
 }
