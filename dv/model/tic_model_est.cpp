@@ -67,8 +67,10 @@ StatsModel::StatsModel(int num_ch) : num_ch_(num_ch), ch_log2_(log2_of(num_ch)) 
 
 void StatsModel::reset() {
   const QualCfg keep = qual;
+  const bool keep_events_flag = keep_events;
   *this = StatsModel(num_ch_);
   qual = keep;
+  keep_events = keep_events_flag;
 }
 
 int StatsModel::s_of(int16_t y) {
@@ -236,6 +238,20 @@ void StatsModel::process(const Slot& prev, const Slot& cur, const Slot& next) {
   if (word.valid && word.ovr != 0) ++blk_ovr_words_;
   if (slot_ % sub_slots == 0) blk_sub_reasons_ |= sub_reasons(cur.sub);
 
+  if (keep_events) {
+    StatsEvent ev;
+    ev.block = blk_index_;
+    ev.wstart = word.wstart;
+    ev.restart = word.restart;
+    ev.valid = word.valid;
+    ev.accepted = accept;
+    ev.bypass = word.bypass;
+    ev.ovr = word.ovr;
+    for (int lane = 0; lane < est::kLanes; ++lane)
+      ev.s[lane] = static_cast<int16_t>(s_of(word.data[lane]));
+    events.push_back(ev);
+  }
+
   if (accept) {
     ++blk_cnt_;
     for (int lane = 0; lane < est::kLanes; ++lane) {
@@ -270,6 +286,13 @@ void StatsModel::close_block() {
   b.pass = own == 0;
   b.reasons = own | blk_sub_reasons_;
   blocks.push_back(b);
+  if (keep_events) {
+    StatsEvent ev;
+    ev.block_end = true;
+    ev.block = b.index;
+    ev.pass = b.pass;
+    events.push_back(ev);
+  }
   win_blk_reasons_ |= b.reasons;
   blk_ = Sums();
   blk_cnt_ = 0;
@@ -363,13 +386,16 @@ LoopModel::LoopModel(int num_ch, int data_w)
 
 void LoopModel::reset() {
   quiet_count_ = 0;
+  gs_quiet_count_ = 0;
+  updates_ = 0;
+  held_ = 0;
   converged_ = false;
 }
 
 int64_t LoopModel::rec(int64_t n) { return ((int64_t{1} << 47) - 1) / n; }
 
 LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCfg& cfg,
-                       unsigned enables) {
+                       unsigned enables, const EpochInput* epoch) {
   const int nc = num_ch_;
   const int lc = ch_log2_;
   LoopRun r;
@@ -383,10 +409,8 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   for (int c = 0; c < nc; ++c) w2 |= snap.sums.s2[c] > 0 ? snap.sums.s2[c] : 0;
   const int l = w2 > 0 ? lead(w2) : 0;
 
+  // channel means and the offset step
   i128 f[est::kMaxCh] = {};
-  i128 e[est::kMaxCh] = {};
-  i128 a[est::kMaxCh] = {};
-
   if (!t.void_window) {
     const int en = lead(n);
     const i128 rn = rec(static_cast<int64_t>(norm(n)));
@@ -394,95 +418,48 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
     const int em = (span + 1) >> 1;
     const int p = 2 * em - span;
     const int sa = en + em - 23;
-    const int sb = l - 23;
     t.em = em;
     t.p = p;
     t.rn = static_cast<int64_t>(rn);
-
-    // channel statistics
-    i128 m[est::kMaxCh];
-    i128 pc[est::kMaxCh];
-    i128 cc[est::kMaxCh];
-    i128 q[est::kMaxCh];
-    i128 xc[est::kMaxCh];
+    const int so = 21 + static_cast<int>(cfg.ko) - em - data_w_;
     for (int c = 0; c < nc; ++c) {
       const i128 s1m = sat(sh(snap.sums.s1[c], sa), 25);
-      m[c] = sat(rnd(s1m * rn, 23), 25);
-      const i128 s2m = sh(snap.sums.s2[c] > 0 ? snap.sums.s2[c] : 0, sb);
-      const i128 xm = sat(sh(snap.sums.x[c], sb), 25);
-      q[c] = sh(s2m * rn, p);
-      xc[c] = sh(xm * rn, p);
-    }
-    i128 psum = 0;
-    i128 csum = 0;
-    for (int c = 0; c < nc; ++c) {
-      pc[c] = q[c] - m[c] * m[c];
-      cc[c] = xc[c] - m[c] * m[(c + 1) % nc];
-      psum += pc[c];
-      csum += cc[c];
-      t.m[c] = static_cast<int64_t>(m[c]);
-      t.pc[c] = static_cast<int64_t>(pc[c]);
-      t.cc[c] = static_cast<int64_t>(cc[c]);
-    }
-    const i128 pbar = sh(psum, lc);
-    const i128 cbar = sh(csum, lc);
-    t.pbar = static_cast<int64_t>(pbar);
-    t.cbar = static_cast<int64_t>(cbar);
-
-    // offset step
-    const int so = 21 + static_cast<int>(cfg.ko) - em - data_w_;
-    for (int c = 0; c < nc; ++c) f[c] = sat(rnd(m[c], so), 25);
-
-    if (pbar > 0) {
-      const int sc = lead(pbar) - 22;
-      const i128 pn = sh(pbar, sc);
-      const i128 cn = sat(sh(cbar, sc), 25);
-      i128 pnc[est::kMaxCh];
-      i128 cnc[est::kMaxCh];
-      for (int c = 0; c < nc; ++c) {
-        pnc[c] = sat(sh(pc[c], sc), 25);
-        cnc[c] = sat(sh(cc[c], sc), 25);
-      }
-      const i128 rp = rec(static_cast<int64_t>(2 * pn));
-      const i128 dc = pn - cn;
-      t.pn = static_cast<int64_t>(pn);
-      t.cn = static_cast<int64_t>(cn);
-      t.rp = static_cast<int64_t>(rp);
-
-      for (int c = 0; c < nc; ++c) e[c] = sat(rnd((pnc[c] - pn) * rp, 19), 27);
-
-      if (dc > 0) {
-        const i128 qq = pn * dc;
-        const int ld = lead(qq);
-        const i128 rd = rec(static_cast<int64_t>(norm(qq)));
-        t.ld = ld;
-        t.rd = static_cast<int64_t>(rd);
-        i128 u[est::kMaxCh];
-        for (int j = 0; j < nc; ++j) {
-          const i128 num = cnc[j] * (2 * pn) - cn * (pnc[j] + pnc[(j + 1) % nc]);
-          const i128 v = sat(sh(num, ld - 25), 26);
-          u[j] = rnd(v * rd, 24);
-        }
-        i128 tc[est::kMaxCh];
-        tc[0] = 0;
-        i128 tsum = 0;
-        for (int c = 1; c < nc; ++c) tc[c] = tc[c - 1] - u[c - 1];
-        for (int c = 0; c < nc; ++c) tsum += tc[c];
-        const i128 tmean = rnd(tsum, lc);
-        for (int c = 0; c < nc; ++c) a[c] = tc[c] - tmean;
-      }
+      const i128 m = sat(rnd(s1m * rn, 23), 25);
+      t.m[c] = static_cast<int64_t>(m);
+      f[c] = sat(rnd(m, so), 25);
     }
   }
+
+  // gain and skew estimates of a run that ends an epoch
+  int64_t ge[est::kMaxCh] = {};
+  int64_t te[est::kMaxCh] = {};
+  t.ends_epoch = epoch != nullptr && epoch->ends;
+  if (t.ends_epoch && !epoch->first) {
+    unsigned held = 0;
+    for (int k = 0; k < nc / 2; ++k) {
+      const spectral::ModeEst m = spectral::solve_mode(epoch->sums[k], static_cast<int>(cfg.hold_log2));
+      if (m.held) held |= 1u << k;
+      t.modes.push_back(m);
+    }
+    held_ = held;
+    t.held = held;
+    // an update needs a mode that is not held and gain or skew enabled
+    t.gs_update = held != (1u << (nc / 2)) - 1 && (enables & 6u) != 0;
+    if (t.gs_update) spectral::channel_estimates(t.modes, nc, ge, te);
+  }
+  const bool cold_phase = updates_ < cfg.n_cold;
+  t.kg = cold_phase ? cfg.kg_cold : cfg.kg;
+  t.ks = cold_phase ? cfg.ks_cold : cfg.ks;
   for (int c = 0; c < nc; ++c) {
     t.f[c] = static_cast<int64_t>(f[c]);
-    t.e[c] = static_cast<int64_t>(e[c]);
-    t.a[c] = static_cast<int64_t>(a[c]);
+    t.e[c] = ge[c];
+    t.a[c] = te[c];
   }
 
   // update
   const bool en_off = enables & 1u;
-  const bool en_gain = enables & 2u;
-  const bool en_skew = enables & 4u;
+  const bool en_gain = (enables & 2u) && t.gs_update;
+  const bool en_skew = (enables & 4u) && t.gs_update;
   const i128 lim_off = static_cast<i128>(est::kOffClamp) << 10;
   const i128 lim_gain = static_cast<i128>(est::kGainClamp) << 10;
   const i128 lim_skew = static_cast<i128>(est::kSkewClamp) << 10;
@@ -496,8 +473,8 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   i128 ksum = 0;
   for (int c = 0; c < nc; ++c) {
     const i128 o2 = leak(state.off[c] + f[c]);
-    const i128 g2 = leak(state.gain[c] - rnd(e[c], static_cast<int>(cfg.kg)));
-    const i128 k2 = leak(state.skew[c] + rnd(a[c], static_cast<int>(cfg.ks)));
+    const i128 g2 = leak(state.gain[c] - rnd(ge[c], static_cast<int>(t.kg)));
+    const i128 k2 = leak(state.skew[c] + rnd(te[c], static_cast<int>(t.ks)));
     o3[c] = clamp_abs(o2, lim_off);
     g3[c] = clamp_abs(g2, lim_gain);
     k3[c] = clamp_abs(k2, lim_skew);
@@ -511,6 +488,7 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   const i128 kmean = rnd(ksum, lc);
 
   bool quiet = true;
+  bool gs_quiet = true;
   for (int c = 0; c < nc; ++c) {
     r.result.off[c] = en_off ? static_cast<int64_t>(o3[c]) : state.off[c];
     r.result.gain[c] = en_gain ? static_cast<int64_t>(g3[c] - gmean) : state.gain[c];
@@ -518,21 +496,294 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
     if (en_off && abs128(static_cast<i128>(r.result.off[c]) - state.off[c]) >= cfg.conv_off)
       quiet = false;
     if (en_gain && abs128(static_cast<i128>(r.result.gain[c]) - state.gain[c]) >= cfg.conv_gain)
-      quiet = false;
+      gs_quiet = false;
     if (en_skew && abs128(static_cast<i128>(r.result.skew[c]) - state.skew[c]) >= cfg.conv_skew)
-      quiet = false;
+      gs_quiet = false;
   }
 
-  // convergence
+  // convergence: offset over runs, gain and skew over the epochs that give an update
   if (quiet) {
     if (quiet_count_ < 255) ++quiet_count_;
   } else {
     quiet_count_ = 0;
   }
-  converged_ = quiet && quiet_count_ >= cfg.conv_windows;
+  if (t.gs_update) {
+    if (gs_quiet) {
+      if (gs_quiet_count_ < 15) ++gs_quiet_count_;
+    } else {
+      gs_quiet_count_ = 0;
+    }
+    if (updates_ < 255) ++updates_;
+  }
+  // with gain and skew both disabled there are no updates to count
+  const bool gs_done = gs_quiet_count_ >= cfg.conv_epochs || (enables & 6u) == 0;
+  converged_ = quiet && quiet_count_ >= cfg.conv_windows && gs_done;
   r.quiet = quiet;
+  r.gs_quiet = gs_quiet;
   r.converged = converged_;
   return r;
+}
+
+// spectral path
+
+namespace {
+
+constexpr uint64_t kSlotPeriod = 2048;
+constexpr uint64_t kCaptureSlot = 512;
+constexpr uint64_t kBlockWords = 32;
+constexpr uint64_t kPassStart = 2048;
+constexpr uint32_t kFirstEpochBlocks = 16;
+
+void fold_sums(spectral::ModeSums& acc, const spectral::ModeSums& x, int exp, bool* sat) {
+  acc.ure = spectral::fold(acc.ure, x.ure, exp, sat);
+  acc.uim = spectral::fold(acc.uim, x.uim, exp, sat);
+  acc.vre = spectral::fold(acc.vre, x.vre, exp, sat);
+  acc.vim = spectral::fold(acc.vim, x.vim, exp, sat);
+  acc.s0 = spectral::fold(acc.s0, x.s0, exp, sat);
+  acc.s1 = spectral::fold(acc.s1, x.s1, exp, sat);
+  acc.s2 = spectral::fold(acc.s2, x.s2, exp, sat);
+}
+
+void add_sums(spectral::ModeSums& acc, const spectral::ModeSums& x, bool* sat) {
+  acc.ure = spectral::add_sat(acc.ure, x.ure, sat);
+  acc.uim = spectral::add_sat(acc.uim, x.uim, sat);
+  acc.vre = spectral::add_sat(acc.vre, x.vre, sat);
+  acc.vim = spectral::add_sat(acc.vim, x.vim, sat);
+  acc.s0 = spectral::add_sat(acc.s0, x.s0, sat);
+  acc.s1 = spectral::add_sat(acc.s1, x.s1, sat);
+  acc.s2 = spectral::add_sat(acc.s2, x.s2, sat);
+}
+
+}  // namespace
+
+SpectralPath::SpectralPath(int num_ch)
+    : num_ch_(num_ch),
+      modes_(num_ch / 2),
+      win_(num_ch / 2, spectral::ModeSums{}),
+      epoch_(num_ch / 2, spectral::ModeSums{}) {
+  // pass and forming lengths of the engines at NUM_CH 4, 8 and 16, from their unit benches;
+  // the first capture after an epoch end keeps at least 140 slots of margin to them
+  const int i = num_ch <= 4 ? 0 : (num_ch == 8 ? 1 : 2);
+  const uint64_t pass[3] = {1135, 1955, 1755};
+  const uint64_t form[3] = {4870, 4618, 4114};
+  pass_slots = pass[i];
+  form_slots = form[i];
+}
+
+void SpectralPath::reset() {
+  const uint64_t keep_pass = pass_slots;
+  const uint64_t keep_form = form_slots;
+  const uint64_t keep_completion = completion_slots;
+  const bool keep = keep_records;
+  *this = SpectralPath(num_ch_);
+  pass_slots = keep_pass;
+  form_slots = keep_form;
+  completion_slots = keep_completion;
+  keep_records = keep;
+}
+
+void SpectralPath::clear_window() {
+  win_.assign(modes_, spectral::ModeSums{});
+  win_blocks_ = 0;
+}
+
+void SpectralPath::clear_epoch() {
+  epoch_.assign(modes_, spectral::ModeSums{});
+  epoch_blocks_ = 0;
+}
+
+bool SpectralPath::blind_block(uint64_t index) const {
+  for (const auto& q : qual_)
+    if (q.first == index) return !q.second;
+  return true;
+}
+
+bool SpectralPath::pass_running(uint64_t t) const {
+  for (const Block& b : flight_) {
+    const uint64_t start = b.rec.capture + kPassStart;
+    if (b.rec.pass_run && t >= start && t < start + pass_slots) return true;
+  }
+  return false;
+}
+
+void SpectralPath::push(const StatsEvent& e) {
+  if (e.block_end) {
+    qual_.emplace_back(e.block, e.pass);
+    while (qual_.size() > 1024) qual_.pop_front();
+    return;
+  }
+  if (e.wstart) started_ = true;
+  if (started_) queue_.push_back(e);
+}
+
+void SpectralPath::advance(uint64_t slot) {
+  while (slot_ < slot && !queue_.empty()) {
+    const StatsEvent& e = queue_.front();
+    if (!head_restart_done_) restart_phase(e);
+    rest_phase(e);
+    queue_.pop_front();
+    head_restart_done_ = false;
+    ++slot_;
+  }
+}
+
+EpochInput SpectralPath::verdict(uint64_t slot, bool eligible, bool cold, const EstCfg& cfg) {
+  advance(slot);
+  if (slot_ < slot || queue_.empty()) {
+    ++late_verdicts;
+  } else if (!head_restart_done_) {
+    restart_phase(queue_.front());
+    head_restart_done_ = true;
+  }
+  EpochInput out;
+  judge(eligible, cold, cfg, out);
+  return out;
+}
+
+void SpectralPath::restart_phase(const StatsEvent& e) {
+  if (!e.wstart) return;
+  if (slot_ != 0) verdict_pending_ = true;
+  if (e.restart) {
+    clear_window();
+    clear_epoch();
+    for (Block& b : flight_) b.doomed_restart = true;
+  }
+}
+
+void SpectralPath::rest_phase(const StatsEvent& e) {
+  const uint64_t t = slot_;
+
+  // weight forming, after the pass that ran at the epoch end
+  if (forming_ && t >= form_end_) {
+    forming_ = false;
+    for (int f = 0; f < 256; ++f) r_[f] = r_next_[f];
+  }
+  if (form_pending_ && t >= form_after_ && !pass_running(t)) {
+    form_pending_ = false;
+    forming_ = true;
+    form_end_ = t + form_slots;
+    spectral::form_weights(p_, num_ch_, static_cast<int>(floor_log2_), r_next_);
+    for (uint64_t& v : p_) v = 0;
+    p_blocks_ = 0;
+    FormRecord fr;
+    fr.start = t;
+    fr.end = form_end_;
+    fr.r.assign(r_next_, r_next_ + 256);
+    form_records.push_back(fr);
+    while (form_records.size() > 64) form_records.pop_front();
+  }
+
+  // completion
+  while (!flight_.empty() && flight_.front().rec.capture + completion_slots <= t) {
+    complete(flight_.front());
+    flight_.pop_front();
+  }
+
+  // capture
+  if (t % kSlotPeriod == kCaptureSlot && !forming_ && !form_pending_) {
+    Block b;
+    b.rec.capture = t;
+    b.s.assign(spectral::kNb, 0);
+    flight_.push_back(b);
+  }
+  for (Block& b : flight_) {
+    if (t < b.rec.capture || t >= b.rec.capture + kBlockWords) continue;
+    const uint64_t w = t - b.rec.capture;
+    for (int l = 0; l < est::kLanes; ++l) b.s[16 * w + l] = e.s[l];
+    if (!e.accepted || e.bypass || e.ovr != 0) b.gated = true;
+    if (w == 0) b.qblock = e.block;
+  }
+
+  // cross-spectral pass and P; no pass starts from an epoch end until the weights are formed
+  for (Block& b : flight_) {
+    if (t != b.rec.capture + kPassStart) continue;
+    b.rec.pass_run = !forming_ && !form_pending_;
+    if (!b.rec.pass_run) continue;
+    b.y = spectral::transform(b.s.data());
+    b.rec.exp = b.y.exp;
+    b.blind = blind_block(b.qblock);
+    b.sums = spectral::block_sums(b.y, r_, num_ch_);
+    if (!b.gated && !b.blind) {
+      spectral::power_add(p_, b.y);
+      b.rec.p_added = true;
+      ++p_blocks_;
+      ++p_blocks_total;
+    }
+  }
+}
+
+void SpectralPath::complete(Block& b) {
+  b.rec.completion = slot_;
+  ++completions;
+  if (!b.rec.pass_run) b.blind = blind_block(b.qblock);
+  const bool reason[5] = {b.gated, b.blind, verdict_pending_, b.doomed_restart, b.doomed_epoch};
+  int first = -1;
+  for (int i = 4; i >= 0; --i) {
+    if (!reason[i]) continue;
+    b.rec.drops |= 1u << i;
+    first = i;
+  }
+  if (first >= 0) {
+    ++drop_reason[first];
+    if (dropped_ != 0xFFFFFFFFu) ++dropped_;
+  } else if (!first_epoch_ && b.rec.pass_run) {
+    for (int k = 0; k < modes_; ++k) fold_sums(win_[k], b.sums[k], b.y.exp, &sat_seen_);
+    ++win_blocks_;
+    b.rec.folded = true;
+  }
+  if (keep_records) {
+    records.push_back(b.rec);
+    while (records.size() > 65536) records.pop_front();
+  }
+}
+
+void SpectralPath::judge(bool eligible, bool cold, const EstCfg& cfg, EpochInput& out) {
+  verdict_pending_ = false;
+  if (clear_epoch_next_) {
+    clear_epoch();
+    clear_epoch_next_ = false;
+  }
+
+  bool end = false;
+  const bool first = first_epoch_;
+  if (first) {
+    end = p_blocks_ >= kFirstEpochBlocks;
+  } else if (eligible) {
+    for (int k = 0; k < modes_; ++k) add_sums(epoch_[k], win_[k], &sat_seen_);
+    epoch_blocks_ += win_blocks_;
+    const unsigned lg = cold ? cfg.est_cold_log2 : cfg.est_log2;
+    end = epoch_blocks_ >= (uint64_t{1} << lg);
+  }
+  clear_window();
+
+  if (keep_records) {
+    VerdictRecord v;
+    v.slot = slot_;
+    v.eligible = eligible;
+    v.epoch_end = end;
+    v.first = first;
+    v.folded = static_cast<uint32_t>(epoch_blocks_);
+    v.p_blocks = p_blocks_;
+    v.sums = epoch_;
+    verdict_records.push_back(v);
+    while (verdict_records.size() > 4096) verdict_records.pop_front();
+  }
+  if (!end) return;
+
+  // epoch end: blocks in flight dropped, weights formed once no pass runs
+  for (Block& b : flight_) b.doomed_epoch = true;
+  form_pending_ = true;
+  form_after_ = slot_ + 1;
+  floor_log2_ = cfg.floor_log2;
+  ++epochs_;
+  out.ends = true;
+  out.first = first;
+  if (first) {
+    first_epoch_ = false;
+  } else {
+    out.sums = epoch_;
+    clear_epoch_next_ = true;
+  }
 }
 
 // coefficient banks
@@ -545,10 +796,13 @@ void CoefModel::reset() {
   epoch = 0;
   result_pending_ = false;
   cancelled_ = false;
+  shadow_restart_ = false;
+  last_restart_ = false;
 }
 
-void CoefModel::post_result(const CoefBank& shadow) {
+void CoefModel::post_result(const CoefBank& shadow, bool restart) {
   shadow_ = shadow;
+  shadow_restart_ = restart;
   result_pending_ = true;
   cancelled_ = false;
 }
@@ -556,6 +810,7 @@ void CoefModel::post_result(const CoefBank& shadow) {
 CoefModel::SwapKind CoefModel::window_start(bool apply_pending, bool tracking,
                                             const CoefBank& fg) {
   SwapKind kind = kNone;
+  last_restart_ = false;
   if (apply_pending) {
     for (int c = 0; c < num_ch_; ++c) {
       active.off[c] = fg.off[c];
@@ -566,6 +821,7 @@ CoefModel::SwapKind CoefModel::window_start(bool apply_pending, bool tracking,
       state.skew[c] = fg.skew[c] * 1024;
     }
     kind = kApply;
+    last_restart_ = true;
   } else if (result_pending_ && tracking && !cancelled_) {
     state = shadow_;
     for (int c = 0; c < num_ch_; ++c) {
@@ -574,6 +830,7 @@ CoefModel::SwapKind CoefModel::window_start(bool apply_pending, bool tracking,
       active.skew[c] = active_of(shadow_.skew[c]);
     }
     kind = kResult;
+    last_restart_ = shadow_restart_;
   }
   result_pending_ = false;
   cancelled_ = false;

@@ -18,7 +18,6 @@ namespace {
 
 // reset values of the registers the models follow
 constexpr uint32_t kCtrlReset = 0x70;
-constexpr uint32_t kStepReset = 0x00040404;
 constexpr uint32_t kConvRest[3] = {32768, 4096, 48};  // CONV_GAIN, CONV_SKEW, CONV_WIN
 constexpr uint32_t kQualReset[6] = {64, 19661, 65208, 55706, 128, 16};
 constexpr uint32_t kQualAddr[6] = {TIC_REG_POW_MIN,    TIC_REG_TONE_TH,  TIC_REG_RHO_DC_TH,
@@ -55,9 +54,11 @@ int32_t sign_of(uint32_t v, int width) {
 EstEnv::EstEnv(Tb& tb)
     : head(tb.num_ch()),
       stats(tb.num_ch()),
+      spectral(tb.num_ch()),
       loop(tb.num_ch(), tb.data_w()),
       coef(tb.num_ch()),
       tb_(tb) {
+  stats.keep_events = true;
   reset_shadow();
   observer_ = tb_.add_observer([this](const CycleIo& io) { observe(io); });
 }
@@ -71,9 +72,18 @@ void EstEnv::reset_shadow() {
   conv_[0] = conv_off_reset(tb_.data_w());
   for (int i = 1; i < 4; ++i) conv_[i] = kConvRest[i - 1];
   for (int i = 0; i < 6; ++i) qual_[i] = kQualReset[i];
+  est_cfg_ = kEstCfgReset;
+  est_sched_ = kEstSchedReset;
+  pending_epoch_ = EpochInput();
   for (auto& f : fg_) f.assign(tb_.num_ch(), 0);
   stats.qual = QualCfg();
   engine_watch_ = false;
+}
+
+uint64_t EstEnv::spectral_slot(uint64_t cycle) const {
+  const uint64_t lag = kLatency + kQualDelay;
+  if (!started_ || cycle < first_start_ + lag) return 0;
+  return cycle - first_start_ - lag;
 }
 
 uint64_t EstEnv::verdict_offset() const {
@@ -91,6 +101,19 @@ LoopCfg EstEnv::loop_cfg() const {
   c.conv_gain = conv_[1];
   c.conv_skew = conv_[2];
   c.conv_windows = conv_[3];
+  c.kg_cold = kg_cold_of(est_sched_);
+  c.ks_cold = ks_cold_of(est_sched_);
+  c.n_cold = n_cold_of(est_sched_);
+  c.conv_epochs = conv_epochs_of(est_sched_);
+  c.hold_log2 = hold_log2_of(est_cfg_);
+  return c;
+}
+
+EstCfg EstEnv::est_cfg() const {
+  EstCfg c;
+  c.est_log2 = est_log2_of(est_cfg_);
+  c.est_cold_log2 = est_cold_log2_of(est_cfg_);
+  c.floor_log2 = floor_log2_of(est_cfg_);
   return c;
 }
 
@@ -109,13 +132,17 @@ void EstEnv::observe(const CycleIo& io) {
     reset_shadow();
     head.reset();
     stats.reset();
+    spectral.reset();
     loop.reset();
+    epoch_ends.clear();
     coef.reset();
     runs.clear();
     swaps.clear();
     verdicts.clear();
     judged_.clear();
     pipe_.assign(kLatency, HeadTag());
+    first_start_ = 0;
+    started_ = false;
     synced_ = true;
     return;
   }
@@ -127,6 +154,10 @@ void EstEnv::observe(const CycleIo& io) {
 
   // swap decision and tag at the head, with the registers from before this cycle's write
   const uint64_t position = head.count();
+  if (position == 0 && !started_) {
+    started_ = true;
+    first_start_ = io.cycle;
+  }
   if (position == 0) {
     const CoefModel::SwapKind kind =
         coef.window_start(head.apply_pending(), mode() == TIC_MODE_TRACKING, fg_bank());
@@ -134,13 +165,18 @@ void EstEnv::observe(const CycleIo& io) {
       Swap s;
       s.cycle = io.cycle;
       s.kind = kind;
+      s.restart = coef.last_restart();
       s.active = coef.active;
       s.state = coef.state;
       s.epoch = coef.epoch;
       swaps.push_back(s);
+      if (kind == CoefModel::kApply) loop.override_applied();
     }
   }
-  const HeadTag tag = head.step(io.in.valid, mode(), win_log2());
+  // the cold phase starts again once the mode returns to tracking
+  if (mode() != TIC_MODE_TRACKING) loop.restart_schedule();
+  HeadTag tag = head.step(io.in.valid, mode(), win_log2());
+  if (position == 0) tag.restart = coef.last_restart();
   if (!swaps.empty() && swaps.back().cycle == io.cycle) swaps.back().window = tag.window;
   pipe_.push_back(tag);
   const HeadTag out = pipe_.front();
@@ -155,12 +191,17 @@ void EstEnv::observe(const CycleIo& io) {
   EstWord w;
   w.valid = out.valid;
   w.wstart = out.wstart;
+  w.restart = out.restart;
   w.bypass = out.bypass;
   w.apply = out.apply;
   w.tracking = out.tracking;
   for (int l = 0; l < est::kLanes; ++l) w.data[l] = static_cast<int16_t>(io.out.y[l]);
   w.ovr = io.out.ovr;
   stats.push(w, out.win_log2);
+  for (const StatsEvent& e : stats.events) spectral.push(e);
+  stats.events.clear();
+  const uint64_t slot = spectral_slot(io.cycle);
+  spectral.advance(slot);
   for (const WindowVerdict& v : stats.windows) judged_.push_back(v);
   stats.windows.clear();
   while (stats.blocks.size() > 4096) stats.blocks.pop_front();
@@ -170,8 +211,21 @@ void EstEnv::observe(const CycleIo& io) {
   if (position == verdict_offset()) {
     while (!judged_.empty() && judged_.front().window + 1 < tag.window) judged_.pop_front();
     if (!judged_.empty() && judged_.front().window + 1 == tag.window) {
-      verdicts.push_back(judged_.front());
-      if (!judged_.front().eligible) judged_.pop_front();
+      const WindowVerdict& v = judged_.front();
+      verdicts.push_back(v);
+      const LoopCfg cfg = loop_cfg();
+      const bool cold = loop.cold(cfg);
+      pending_epoch_ = spectral.verdict(slot, v.eligible, cold, est_cfg());
+      if (pending_epoch_.ends) {
+        EpochEnd e;
+        e.window = v.window;
+        e.cycle = io.cycle;
+        e.first = pending_epoch_.first;
+        e.cold = cold;
+        e.count = spectral.epochs();
+        epoch_ends.push_back(e);
+      }
+      if (!v.eligible) judged_.pop_front();
     }
   }
   if (position == start_offset() && !judged_.empty() && judged_.front().window + 1 == tag.window) {
@@ -191,8 +245,12 @@ void EstEnv::start_engine(const WindowVerdict& v, uint64_t verdict_cycle) {
   r.window = v.window;
   r.cycle = verdict_cycle;
   r.state_before = coef.state;
-  r.run = loop.run(v.snap, coef.state, loop_cfg(), loop_en());
-  coef.post_result(r.run.result);
+  r.run = loop.run(v.snap, coef.state, loop_cfg(), loop_en(), &pending_epoch_);
+  r.ends_epoch = pending_epoch_.ends;
+  r.first_epoch = pending_epoch_.first;
+  r.est_epoch = spectral.epochs();
+  pending_epoch_ = EpochInput();
+  coef.post_result(r.run.result, r.run.trace.gs_update && (loop_en() & 6u) != 0);
   runs.push_back(r);
   engine_en_ = loop_en();
   engine_watch_ = true;
@@ -218,6 +276,12 @@ void EstEnv::write_done(const ApbPins& pins, bool slverr, uint64_t cycle) {
     if (!illegal) window_ = v;
   } else if (addr == TIC_REG_STEP) {
     step_ = merge(step_, data, strb) & 0x1F0F0F0Fu;
+  } else if (addr == TIC_REG_EST_CFG) {
+    est_cfg_ = merge(est_cfg_, data, strb) & kEstCfgMask;
+  } else if (addr == TIC_REG_EST_SCHED) {
+    const uint32_t v = merge(est_sched_, data, strb) & kEstSchedMask;
+    illegal = conv_epochs_of(v) == 0;
+    if (!illegal) est_sched_ = v;
   } else {
     known = false;
     for (int i = 0; i < 4; ++i) {

@@ -27,10 +27,12 @@ class EstEnv {
   unsigned loop_en() const { return (ctrl_ >> 4) & 7u; }
   unsigned win_log2() const { return window_ & 0x1Fu; }
   LoopCfg loop_cfg() const;
+  EstCfg est_cfg() const;
   CoefBank fg_bank() const;
 
   HeadModel head;
   StatsModel stats;
+  SpectralPath spectral;
   LoopModel loop;
   CoefModel coef;
 
@@ -39,11 +41,24 @@ class EstEnv {
     uint64_t cycle = 0;    // cycle of the verdict in the model
     LoopRun run;
     CoefBank state_before;
+    bool ends_epoch = false;
+    bool first_epoch = false;
+    uint32_t est_epoch = 0;  // EST_EPOCH after the verdict
   };
+  // every verdict that ended an estimator epoch, eligible or not
+  struct EpochEnd {
+    uint64_t window = 0;
+    uint64_t cycle = 0;
+    bool first = false;
+    bool cold = false;
+    uint32_t count = 0;  // EST_EPOCH after it
+  };
+  std::deque<EpochEnd> epoch_ends;
   struct Swap {
     uint64_t cycle = 0;
     uint64_t window = 0;
     CoefModel::SwapKind kind = CoefModel::kNone;
+    bool restart = false;  // an override or a result with a gain or skew update
     CoefBank active;
     CoefBank state;
     uint32_t epoch = 0;
@@ -59,6 +74,10 @@ class EstEnv {
   // start on an eligible one
   uint64_t verdict_offset() const;
   uint64_t start_offset() const { return verdict_offset() + 1; }
+  // word slot of the spectral path in a cycle: slots count from the first window start after
+  // reset as its word reaches tic_stats, 12 cycles to the output and QUAL_DELAY after that
+  static constexpr uint64_t kQualDelay = 21;
+  uint64_t spectral_slot(uint64_t cycle) const;
 
  private:
   void observe(const CycleIo& io);
@@ -69,12 +88,17 @@ class EstEnv {
   Tb& tb_;
   int observer_;
   bool synced_ = false;
+  bool started_ = false;
+  uint64_t first_start_ = 0;
   std::deque<HeadTag> pipe_;
 
   uint32_t ctrl_ = 0;
   uint32_t window_ = 0;
   uint32_t step_ = 0;
   uint32_t conv_[4] = {};
+  uint32_t est_cfg_ = 0;
+  uint32_t est_sched_ = 0;
+  EpochInput pending_epoch_;
   uint32_t qual_[6] = {};
   std::vector<uint32_t> fg_[3];
   unsigned engine_en_ = 0;
