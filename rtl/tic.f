@@ -21,3 +21,5 @@ rtl/tic_est_xspec_lane.sv
 rtl/tic_est_xspec.sv
 rtl/tic_loop_solve_mul.sv
 rtl/tic_loop_solve.sv
+rtl/tic_est_ctrl_sums.sv
+rtl/tic_est_ctrl.sv

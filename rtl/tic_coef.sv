@@ -15,6 +15,7 @@ module tic_coef
     input  logic      [        NUM_CH-1:0][      SKEW_W-1:0] i_fg_skew,
     input  logic                                             i_loop_start,
     input  logic                                             i_loop_done,
+    input  logic                                             i_loop_restart,
     input  logic                                             i_shd_we,
     input  logic      [$clog2(NUM_CH)-1:0]                   i_shd_ch,
     input  logic      [   OFF_STATE_W-1:0]                   i_shd_off,
@@ -92,6 +93,7 @@ module tic_coef
   logic       apply_pending_nxt;
   logic       result_pending_r;
   logic       result_pending_nxt;
+  logic       result_restart_r;
   logic       busy_r;
   logic       busy_nxt;
   logic       cancel_r;
@@ -135,6 +137,15 @@ module tic_coef
       result_pending_nxt = 1'b0;
       cancel_nxt         = ~tracking | wstart_r;
       en_start_nxt       = i_loop_en;
+    end
+  end
+
+  // the result's gain or skew update restarts the estimator epoch at its swap
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_restart_r <= 1'b0;
+    end else if (i_loop_done) begin
+      result_restart_r <= i_loop_restart;
     end
   end
 
@@ -276,6 +287,7 @@ module tic_coef
   assign o_tag.bypass     = (i_mode == MODE_BYPASS);
   assign o_tag.apply      = apply_swap;
   assign o_tag.tracking   = tracking;
+  assign o_tag.restart    = apply_swap | (loop_swap & result_restart_r);
   assign o_win_log2       = win_log2_r;
   assign o_act_off        = act_off_r;
   assign o_act_gain       = act_gain_r;

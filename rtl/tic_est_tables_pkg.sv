@@ -6,7 +6,7 @@ package tic_est_tables_pkg;
   localparam int EST_CS_W = 16;
 
   // periodic blackman window, 32767 full scale
-  localparam logic [14:0] EST_WIN[512] = '{
+  localparam logic [EST_WIN_W-1:0] EST_WIN[512] = '{
       15'd0,
       15'd0,
       15'd2,
@@ -522,7 +522,7 @@ package tic_est_tables_pkg;
   };
 
   // real part of 2^15 exp(-j pi q / 256)
-  localparam logic signed [16:0] EST_WRE[256] = '{
+  localparam logic signed [EST_TW_W-1:0] EST_WRE[256] = '{
       17'sd32768,
       17'sd32766,
       17'sd32758,
@@ -782,7 +782,7 @@ package tic_est_tables_pkg;
   };
 
   // imaginary part of 2^15 exp(-j pi q / 256)
-  localparam logic signed [16:0] EST_WIM[256] = '{
+  localparam logic signed [EST_TW_W-1:0] EST_WIM[256] = '{
       17'sd0,
       -17'sd402,
       -17'sd804,
@@ -1042,7 +1042,7 @@ package tic_est_tables_pkg;
   };
 
   // 2^14 cos(2 pi i / 16)
-  localparam logic signed [15:0] EST_CW[16] = '{
+  localparam logic signed [EST_CS_W-1:0] EST_CW[16] = '{
       16'sd16384,
       16'sd15137,
       16'sd11585,
@@ -1062,7 +1062,7 @@ package tic_est_tables_pkg;
   };
 
   // 2^14 sin(2 pi i / 16)
-  localparam logic signed [15:0] EST_SW[16] = '{
+  localparam logic signed [EST_CS_W-1:0] EST_SW[16] = '{
       16'sd0,
       16'sd6270,
       16'sd11585,

@@ -16,6 +16,7 @@ module tic_loop
     input  logic                                               i_eligible,
     input  logic                                               i_epoch_end,
     input  logic                                               i_cold_restart,
+    input  logic                                               i_override,
     input  logic          [      NUM_CH-1:0][       ACC_W-1:0] i_snap_s1,
     input  logic          [      NUM_CH-1:0][       ACC_W-1:0] i_snap_s2,
     input  logic          [  WORD_CNT_W-1:0]                   i_snap_cnt,
@@ -36,7 +37,8 @@ module tic_loop
     output logic                                               o_converged,
     output logic          [             2:0]                   o_clamp_hit,
     output logic                                               o_cold,
-    output logic          [       MODES-1:0]                   o_est_held
+    output logic          [       MODES-1:0]                   o_est_held,
+    output logic                                               o_gs_update
 );
 
   // arithmetic widths
@@ -251,6 +253,7 @@ module tic_loop
   logic                                         epoch_met;
   logic        [  COLD_CNT_W-1:0]               cold_cnt_r;
   logic                                         cold_restart_r;
+  logic                                         override_r;
   logic                                         converged_r;
   logic        [     NUM_PAR-1:0]               clamp_hit_r;
   logic                                         done_r;
@@ -615,6 +618,7 @@ module tic_loop
       epoch_quiet_acc_r <= 1'b0;
       conv_cnt_r        <= '0;
       epoch_cnt_r       <= '0;
+      override_r        <= 1'b0;
       converged_r       <= 1'b0;
       clamp_hit_r       <= '0;
       done_r            <= 1'b0;
@@ -632,12 +636,19 @@ module tic_loop
           epoch_quiet_acc_r <= 1'b0;
         end
       end
+      if (phase_r == PH_START) begin
+        override_r <= 1'b0;
+      end else if (i_override) begin
+        override_r <= 1'b1;
+      end
       if (phase_r == PH_FINISH) begin
         conv_cnt_r <= conv_cnt_nxt;
-        epoch_cnt_r <= epoch_cnt_nxt;
+        epoch_cnt_r <= override_r || i_override ? '0 : epoch_cnt_nxt;
         converged_r <= off_quiet_acc_r && off_quiet_now &&
             conv_cnt_nxt >= cfg_r.conv_windows && epoch_met;
         clamp_hit_r <= hit_acc_r;
+      end else if (i_override) begin
+        epoch_cnt_r <= '0;
       end
     end
   end
@@ -673,6 +684,9 @@ module tic_loop
   assign o_shd_gain   = wr_gain_r;
   assign o_shd_skew   = wr_skew_r;
   assign o_converged  = converged_r;
+
+  // the result moves gain or skew, so its swap restarts the estimator epoch
+  assign o_gs_update  = epoch_r & (en_r[EN_GAIN] | en_r[EN_SKEW]);
   assign o_clamp_hit  = clamp_hit_r;
 
 `ifndef SYNTHESIS

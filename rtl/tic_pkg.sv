@@ -88,6 +88,7 @@ package tic_pkg;
     logic bypass;
     logic apply;
     logic tracking;
+    logic restart;
   } word_tag_t;
 
   typedef struct packed {

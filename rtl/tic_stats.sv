@@ -1,39 +1,56 @@
 module tic_stats
   import tic_pkg::*;
 #(
-    parameter int NUM_CH = 8
+    parameter  int NUM_CH = 8,
+    localparam int MODES  = NUM_CH / 2,
+    localparam int MODE_W = MODES > 1 ? $clog2(MODES) : 1
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic      [     LANES-1:0][   OUT_W-1:0] i_data,
-    input  word_tag_t                                i_tag,
-    input  logic      [WIN_LOG2_W-1:0]               i_win_log2,
-    input  logic                                     i_accept,
-    input  logic                                     i_gate_invalid,
-    output logic                                     o_blk_done,
-    output logic      [    NUM_CH-1:0][BLK_S1_W-1:0] o_blk_s1,
-    output logic      [    NUM_CH-1:0][BLK_S1_W-1:0] o_blk_alt,
-    output logic      [    NUM_CH-1:0][BLK_S2_W-1:0] o_blk_s2,
-    output logic      [    NUM_CH-1:0][BLK_S2_W-1:0] o_blk_x,
-    output logic      [ BLK_CNT_W-1:0]               o_blk_cnt,
-    output logic                                     o_blk_ovr,
-    input  logic      [     LANES-1:0]               i_ovr,
-    input  logic                                     i_blk_verdict_valid,
-    input  logic                                     i_blk_pass,
-    output logic                                     o_snap_valid,
-    output logic      [    NUM_CH-1:0][   ACC_W-1:0] o_snap_s1,
-    output logic      [    NUM_CH-1:0][   ACC_W-1:0] o_snap_alt,
-    output logic      [    NUM_CH-1:0][   ACC_W-1:0] o_snap_s2,
-    output logic      [    NUM_CH-1:0][   ACC_W-1:0] o_snap_x,
-    output logic      [WORD_CNT_W-1:0]               o_snap_cnt,
-    output logic      [WORD_CNT_W-1:0]               o_snap_gated,
-    output logic      [WIN_LOG2_W-1:0]               o_snap_win_log2,
-    output logic                                     o_snap_sat,
-    output logic                                     o_snap_bypass,
-    output logic                                     o_snap_apply,
-    output logic                                     o_snap_tracking,
-    output logic      [          31:0]               o_win_count,
-    output logic                                     o_acc_sat
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic      [      LANES-1:0][   OUT_W-1:0] i_data,
+    input  word_tag_t                                 i_tag,
+    input  logic      [ WIN_LOG2_W-1:0]               i_win_log2,
+    input  logic                                      i_accept,
+    input  logic                                      i_gate_invalid,
+    output logic                                      o_blk_done,
+    output logic      [     NUM_CH-1:0][BLK_S1_W-1:0] o_blk_s1,
+    output logic      [     NUM_CH-1:0][BLK_S1_W-1:0] o_blk_alt,
+    output logic      [     NUM_CH-1:0][BLK_S2_W-1:0] o_blk_s2,
+    output logic      [     NUM_CH-1:0][BLK_S2_W-1:0] o_blk_x,
+    output logic      [  BLK_CNT_W-1:0]               o_blk_cnt,
+    output logic                                      o_blk_ovr,
+    input  logic      [      LANES-1:0]               i_ovr,
+    input  logic                                      i_blk_verdict_valid,
+    input  logic                                      i_blk_pass,
+    output logic                                      o_snap_valid,
+    output logic      [     NUM_CH-1:0][   ACC_W-1:0] o_snap_s1,
+    output logic      [     NUM_CH-1:0][   ACC_W-1:0] o_snap_alt,
+    output logic      [     NUM_CH-1:0][   ACC_W-1:0] o_snap_s2,
+    output logic      [     NUM_CH-1:0][   ACC_W-1:0] o_snap_x,
+    output logic      [ WORD_CNT_W-1:0]               o_snap_cnt,
+    output logic      [ WORD_CNT_W-1:0]               o_snap_gated,
+    output logic      [ WIN_LOG2_W-1:0]               o_snap_win_log2,
+    output logic                                      o_snap_sat,
+    output logic                                      o_snap_bypass,
+    output logic                                      o_snap_apply,
+    output logic                                      o_snap_tracking,
+    output logic      [           31:0]               o_win_count,
+    output logic                                      o_acc_sat,
+    input  logic                                      i_verdict_valid,
+    input  logic                                      i_eligible,
+    input  logic      [            3:0]               i_est_log2,
+    input  logic      [            3:0]               i_est_cold_log2,
+    input  logic      [            4:0]               i_floor_log2,
+    input  logic                                      i_cold,
+    input  logic                                      i_sum_rd,
+    input  logic      [     MODE_W-1:0]               i_sum_mode,
+    input  est_sum_e                                  i_sum_sel,
+    output logic      [  EST_SUM_W-1:0]               o_sum_data,
+    output logic                                      o_epoch_end,
+    output logic      [EST_EPOCH_W-1:0]               o_est_epoch,
+    output logic      [ EST_USED_W-1:0]               o_est_used,
+    output logic      [ EST_DROP_W-1:0]               o_est_drop,
+    output logic                                      o_est_sat
 );
 
   localparam int CH_W = $clog2(NUM_CH);
@@ -535,6 +552,180 @@ module tic_stats
       end
     end
   end
+
+  // spectral path, fed from the s stage with the word control one register later
+  localparam int BLK_SUM_W = 56;
+
+  logic                      est_wstart_r;
+  logic                      est_accept_r;
+  logic                      est_bypass_r;
+  logic                      est_ovr_r;
+  logic                      est_restart_r;
+  logic [LANES-1:0][S_W-1:0] est_s;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      est_wstart_r  <= 1'b0;
+      est_accept_r  <= 1'b0;
+      est_bypass_r  <= 1'b0;
+      est_ovr_r     <= 1'b0;
+      est_restart_r <= 1'b0;
+    end else begin
+      est_wstart_r  <= tag_r.wstart;
+      est_accept_r  <= ctl_word.accept;
+      est_bypass_r  <= tag_r.bypass;
+      est_ovr_r     <= ctl_word.ovr;
+      est_restart_r <= tag_r.wstart & tag_r.restart;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      est_s[l] = s_r[l];
+    end
+  end
+
+  logic                                                            cap_we;
+  logic          [EST_WORDS_LOG2-1:0]                              cap_addr;
+  logic          [         LANES-1:0][     S_W-1:0]                cap_data;
+  logic                                                            fft_start;
+  logic                                                            fft_busy;
+  logic                                                            bin_valid;
+  logic          [ EST_BIN_IDX_W-1:0]                              bin_idx;
+  est_cplx_t                                                       bin_lo;
+  est_cplx_t                                                       bin_hi;
+  logic          [     EST_EXP_W-1:0]                              bin_exp;
+  logic                                                            xspec_wr_buf;
+  logic                                                            xspec_start;
+  logic                                                            xspec_busy;
+  logic                                                            xspec_done;
+  est_blk_sums_t [         MODES-1:0]                              xspec_sum;
+  logic          [         MODES-1:0][EST_SUMS-1:0][BLK_SUM_W-1:0] xspec_sum_wide;
+  logic          [     EST_EXP_W-1:0]                              xspec_exp;
+  logic                                                            q_valid;
+  logic          [ EST_BIN_IDX_W-1:0]                              q_idx;
+  logic          [              29:0]                              q_power;
+  logic          [     EST_EXP_W-1:0]                              q_exp;
+  logic                                                            p_add;
+  logic                                                            form;
+  logic                                                            forming;
+  logic                                                            r_we;
+  logic          [ EST_BIN_IDX_W-1:0]                              r_idx;
+  logic          [              15:0]                              r_data;
+
+  tic_est_ctrl #(
+      .NUM_CH(NUM_CH)
+  ) u_est_ctrl (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wstart           (est_wstart_r),
+      .i_s                (est_s),
+      .i_accept           (est_accept_r),
+      .i_bypass           (est_bypass_r),
+      .i_ovr              (est_ovr_r),
+      .i_restart          (est_restart_r),
+      .i_blk_verdict_valid(i_blk_verdict_valid),
+      .i_blk_pass         (i_blk_pass),
+      .i_verdict_valid    (i_verdict_valid),
+      .i_eligible         (i_eligible),
+      .i_est_log2         (i_est_log2),
+      .i_est_cold_log2    (i_est_cold_log2),
+      .i_cold             (i_cold),
+      .o_cap_we           (cap_we),
+      .o_cap_addr         (cap_addr),
+      .o_cap_data         (cap_data),
+      .o_fft_start        (fft_start),
+      .i_fft_busy         (fft_busy),
+      .o_xspec_wr_buf     (xspec_wr_buf),
+      .o_xspec_start      (xspec_start),
+      .i_xspec_busy       (xspec_busy),
+      .i_xspec_done       (xspec_done),
+      .i_xspec_sum        (xspec_sum_wide),
+      .i_xspec_exp        (xspec_exp),
+      .o_p_add            (p_add),
+      .o_form             (form),
+      .i_forming          (forming),
+      .i_rd_en            (i_sum_rd),
+      .i_rd_mode          (i_sum_mode),
+      .i_rd_sel           (i_sum_sel),
+      .o_rd_data          (o_sum_data),
+      .o_epoch_end        (o_epoch_end),
+      .o_epoch_count      (o_est_epoch),
+      .o_used             (o_est_used),
+      .o_drop             (o_est_drop),
+      .o_sat              (o_est_sat)
+  );
+
+  tic_est_fft u_est_fft (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cap_we   (cap_we),
+      .i_cap_addr (cap_addr),
+      .i_cap_data (cap_data),
+      .i_start    (fft_start),
+      .o_busy     (fft_busy),
+      .o_bin_valid(bin_valid),
+      .o_bin_idx  (bin_idx),
+      .o_bin_lo   (bin_lo),
+      .o_bin_hi   (bin_hi),
+      .o_bin_exp  (bin_exp)
+  );
+
+  tic_est_xspec #(
+      .NUM_CH(NUM_CH)
+  ) u_est_xspec (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_bin_valid(bin_valid),
+      .i_bin_idx  (bin_idx),
+      .i_bin_lo   (bin_lo),
+      .i_bin_hi   (bin_hi),
+      .i_bin_exp  (bin_exp),
+      .i_wr_buf   (xspec_wr_buf),
+      .i_start    (xspec_start),
+      .i_r_we     (r_we),
+      .i_r_idx    (r_idx),
+      .i_r_data   (r_data),
+      .o_busy     (xspec_busy),
+      .o_q_valid  (q_valid),
+      .o_q_idx    (q_idx),
+      .o_q        (q_power),
+      .o_q_exp    (q_exp),
+      .o_done     (xspec_done),
+      .o_sum      (xspec_sum),
+      .o_exp      (xspec_exp)
+  );
+
+  // block sums in the order of the epoch sums, each sign-extended
+  always_comb begin
+    for (int m = 0; m < MODES; m++) begin
+      xspec_sum_wide[m][SUM_URE] = BLK_SUM_W'(xspec_sum[m].u_re);
+      xspec_sum_wide[m][SUM_UIM] = BLK_SUM_W'(xspec_sum[m].u_im);
+      xspec_sum_wide[m][SUM_VRE] = BLK_SUM_W'(xspec_sum[m].v_re);
+      xspec_sum_wide[m][SUM_VIM] = BLK_SUM_W'(xspec_sum[m].v_im);
+      xspec_sum_wide[m][SUM_S0]  = BLK_SUM_W'(xspec_sum[m].s0);
+      xspec_sum_wide[m][SUM_S1]  = BLK_SUM_W'(xspec_sum[m].s1);
+      xspec_sum_wide[m][SUM_S2]  = BLK_SUM_W'(xspec_sum[m].s2);
+    end
+  end
+
+  tic_est_weight #(
+      .NUM_CH(NUM_CH)
+  ) u_est_weight (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_q_valid   (q_valid),
+      .i_q_idx     (q_idx),
+      .i_q         (q_power),
+      .i_q_exp     (q_exp),
+      .i_p_add     (p_add),
+      .i_form      (form),
+      .i_floor_log2(i_floor_log2),
+      .o_forming   (forming),
+      .o_r_we      (r_we),
+      .o_r_idx     (r_idx),
+      .o_r_data    (r_data)
+  );
 
 `ifndef SYNTHESIS
   localparam int BLK_VERDICT_MAX = 48;

@@ -27,6 +27,8 @@ module tic_top
 );
 
   localparam int CH_W = $clog2(NUM_CH);
+  localparam int MODES = NUM_CH / 2;
+  localparam int MODE_W = MODES > 1 ? $clog2(MODES) : 1;
 
   // elaboration checks
   if (!(NUM_CH == 4 || NUM_CH == 8 || NUM_CH == 16)) begin : g_bad_num_ch
@@ -40,93 +42,102 @@ module tic_top
   end
 
   // configuration
-  mode_e                                          mode;
-  logic      [             2:0]                   loop_en;
-  logic      [  WIN_LOG2_W-1:0]                   win_log2_cfg;
-  logic                                           apply_req;
-  logic      [      NUM_CH-1:0][       OFF_W-1:0] fg_off;
-  logic      [      NUM_CH-1:0][      GAIN_W-1:0] fg_gain;
-  logic      [      NUM_CH-1:0][      SKEW_W-1:0] fg_skew;
-  loop_cfg_t                                      loop_cfg;
-  qual_cfg_t                                      qual_cfg;
+  mode_e                                              mode;
+  logic          [             2:0]                   loop_en;
+  logic          [  WIN_LOG2_W-1:0]                   win_log2_cfg;
+  logic                                               apply_req;
+  logic          [      NUM_CH-1:0][       OFF_W-1:0] fg_off;
+  logic          [      NUM_CH-1:0][      GAIN_W-1:0] fg_gain;
+  logic          [      NUM_CH-1:0][      SKEW_W-1:0] fg_skew;
+  loop_cfg_t                                          loop_cfg;
+  qual_cfg_t                                          qual_cfg;
 
   // coefficient banks
-  word_tag_t                                      head_tag;
-  logic      [  WIN_LOG2_W-1:0]                   win_log2_cur;
-  logic      [      NUM_CH-1:0][       OFF_W-1:0] act_off;
-  logic      [      NUM_CH-1:0][      GAIN_W-1:0] act_gain;
-  logic      [      NUM_CH-1:0][      SKEW_W-1:0] act_skew;
-  logic      [      NUM_CH-1:0][ OFF_STATE_W-1:0] state_off;
-  logic      [      NUM_CH-1:0][GAIN_STATE_W-1:0] state_gain;
-  logic      [      NUM_CH-1:0][SKEW_STATE_W-1:0] state_skew;
-  logic      [            31:0]                   epoch;
-  logic                                           apply_pending;
-  logic                                           result_pending;
+  word_tag_t                                          head_tag;
+  logic          [  WIN_LOG2_W-1:0]                   win_log2_cur;
+  logic          [      NUM_CH-1:0][       OFF_W-1:0] act_off;
+  logic          [      NUM_CH-1:0][      GAIN_W-1:0] act_gain;
+  logic          [      NUM_CH-1:0][      SKEW_W-1:0] act_skew;
+  logic          [      NUM_CH-1:0][ OFF_STATE_W-1:0] state_off;
+  logic          [      NUM_CH-1:0][GAIN_STATE_W-1:0] state_gain;
+  logic          [      NUM_CH-1:0][SKEW_STATE_W-1:0] state_skew;
+  logic          [            31:0]                   epoch;
+  logic                                               apply_pending;
+  logic                                               result_pending;
 
   // datapath
-  logic      [       LANES-1:0][         Z_W-1:0] z;
-  logic      [       LANES-1:0]                   z_sat;
-  logic      [       LANES-1:0]                   z_ovr;
-  word_tag_t                                      z_tag;
-  logic      [      NUM_CH-1:0]                   ovr_ch;
-  logic      [       LANES-1:0][       OUT_W-1:0] y;
-  logic      [       LANES-1:0]                   y_ovr;
-  word_tag_t                                      y_tag;
-  logic      [      NUM_CH-1:0]                   sat_ch;
+  logic          [       LANES-1:0][         Z_W-1:0] z;
+  logic          [       LANES-1:0]                   z_sat;
+  logic          [       LANES-1:0]                   z_ovr;
+  word_tag_t                                          z_tag;
+  logic          [      NUM_CH-1:0]                   ovr_ch;
+  logic          [       LANES-1:0][       OUT_W-1:0] y;
+  logic          [       LANES-1:0]                   y_ovr;
+  word_tag_t                                          y_tag;
+  logic          [      NUM_CH-1:0]                   sat_ch;
 
   // statistics and qualifier
-  logic      [       LANES-1:0][       OUT_W-1:0] q_data;
-  logic      [       LANES-1:0]                   q_ovr;
-  word_tag_t                                      q_tag;
-  logic                                           accept;
-  logic                                           gate_invalid;
-  logic                                           blk_done;
-  logic      [      NUM_CH-1:0][    BLK_S1_W-1:0] blk_s1;
-  logic      [      NUM_CH-1:0][    BLK_S1_W-1:0] blk_alt;
-  logic      [      NUM_CH-1:0][    BLK_S2_W-1:0] blk_s2;
-  logic      [      NUM_CH-1:0][    BLK_S2_W-1:0] blk_x;
-  logic      [   BLK_CNT_W-1:0]                   blk_cnt;
-  logic                                           blk_ovr;
-  logic                                           blk_verdict_valid;
-  logic                                           blk_pass;
-  logic                                           snap_valid;
-  logic      [      NUM_CH-1:0][       ACC_W-1:0] snap_s1;
-  logic      [      NUM_CH-1:0][       ACC_W-1:0] snap_alt;
-  logic      [      NUM_CH-1:0][       ACC_W-1:0] snap_s2;
-  logic      [      NUM_CH-1:0][       ACC_W-1:0] snap_x;
-  logic      [  WORD_CNT_W-1:0]                   snap_cnt;
-  logic      [  WORD_CNT_W-1:0]                   snap_gated;
-  logic      [  WIN_LOG2_W-1:0]                   snap_win_log2;
-  logic                                           snap_sat;
-  logic                                           snap_bypass;
-  logic                                           snap_apply;
-  logic                                           snap_tracking;
-  logic      [            31:0]                   win_count;
-  logic                                           acc_sat;
-  logic                                           verdict_valid;
-  logic                                           eligible;
-  logic      [        WR_W-1:0]                   win_reasons;
-  logic      [        BR_W-1:0]                   win_blk_reasons;
-  logic                                           freeze;
+  logic          [       LANES-1:0][       OUT_W-1:0] q_data;
+  logic          [       LANES-1:0]                   q_ovr;
+  word_tag_t                                          q_tag;
+  logic                                               accept;
+  logic                                               gate_invalid;
+  logic                                               blk_done;
+  logic          [      NUM_CH-1:0][    BLK_S1_W-1:0] blk_s1;
+  logic          [      NUM_CH-1:0][    BLK_S1_W-1:0] blk_alt;
+  logic          [      NUM_CH-1:0][    BLK_S2_W-1:0] blk_s2;
+  logic          [      NUM_CH-1:0][    BLK_S2_W-1:0] blk_x;
+  logic          [   BLK_CNT_W-1:0]                   blk_cnt;
+  logic                                               blk_ovr;
+  logic                                               blk_verdict_valid;
+  logic                                               blk_pass;
+  logic                                               snap_valid;
+  logic          [      NUM_CH-1:0][       ACC_W-1:0] snap_s1;
+  logic          [      NUM_CH-1:0][       ACC_W-1:0] snap_alt;
+  logic          [      NUM_CH-1:0][       ACC_W-1:0] snap_s2;
+  logic          [      NUM_CH-1:0][       ACC_W-1:0] snap_x;
+  logic          [  WORD_CNT_W-1:0]                   snap_cnt;
+  logic          [  WORD_CNT_W-1:0]                   snap_gated;
+  logic          [  WIN_LOG2_W-1:0]                   snap_win_log2;
+  logic                                               snap_sat;
+  logic                                               snap_bypass;
+  logic                                               snap_apply;
+  logic                                               snap_tracking;
+  logic          [            31:0]                   win_count;
+  logic                                               acc_sat;
+  logic                                               verdict_valid;
+  logic                                               eligible;
+  logic          [        WR_W-1:0]                   win_reasons;
+  logic          [        BR_W-1:0]                   win_blk_reasons;
+  logic                                               freeze;
 
   // loops
-  logic                                           loop_start;
-  logic                                           loop_done;
-  logic                                           shd_we;
-  logic      [        CH_W-1:0]                   shd_ch;
-  logic      [ OFF_STATE_W-1:0]                   shd_off;
-  logic      [GAIN_STATE_W-1:0]                   shd_gain;
-  logic      [SKEW_STATE_W-1:0]                   shd_skew;
-  logic                                           converged;
-  logic      [             2:0]                   clamp_hit;
+  logic                                               loop_start;
+  logic                                               loop_done;
+  logic                                               shd_we;
+  logic          [        CH_W-1:0]                   shd_ch;
+  logic          [ OFF_STATE_W-1:0]                   shd_off;
+  logic          [GAIN_STATE_W-1:0]                   shd_gain;
+  logic          [SKEW_STATE_W-1:0]                   shd_skew;
+  logic                                               converged;
+  logic          [             2:0]                   clamp_hit;
+  logic                                               gs_update;
+  logic                                               cold;
+  logic                                               cold_restart;
 
   // spectral estimator
-  est_cfg_t                                       est_cfg;
-  logic      [ EST_EPOCH_W-1:0]                   est_epoch;
-  logic      [  EST_USED_W-1:0]                   est_used;
-  logic      [  EST_DROP_W-1:0]                   est_drop;
-  logic      [    NUM_CH/2-1:0]                   est_held;
-  logic                                           est_sat;
+  est_cfg_t                                           est_cfg;
+  est_loop_cfg_t                                      est_loop_cfg;
+  logic          [ EST_EPOCH_W-1:0]                   est_epoch;
+  logic          [  EST_USED_W-1:0]                   est_used;
+  logic          [  EST_DROP_W-1:0]                   est_drop;
+  logic          [       MODES-1:0]                   est_held;
+  logic                                               est_sat;
+  logic                                               epoch_end;
+  logic                                               sum_rd;
+  logic          [      MODE_W-1:0]                   sum_mode;
+  est_sum_e                                           sum_sel;
+  logic          [   EST_SUM_W-1:0]                   sum_data;
 
   tic_coef #(
       .NUM_CH(NUM_CH)
@@ -143,6 +154,7 @@ module tic_top
       .i_fg_skew       (fg_skew),
       .i_loop_start    (loop_start),
       .i_loop_done     (loop_done),
+      .i_loop_restart  (gs_update),
       .i_shd_we        (shd_we),
       .i_shd_ch        (shd_ch),
       .i_shd_off       (shd_off),
@@ -272,8 +284,35 @@ module tic_top
       .o_snap_apply       (snap_apply),
       .o_snap_tracking    (snap_tracking),
       .o_win_count        (win_count),
-      .o_acc_sat          (acc_sat)
+      .o_acc_sat          (acc_sat),
+      .i_verdict_valid    (verdict_valid),
+      .i_eligible         (eligible),
+      .i_est_log2         (est_cfg.est_log2),
+      .i_est_cold_log2    (est_cfg.est_cold_log2),
+      .i_floor_log2       (est_cfg.floor_log2),
+      .i_cold             (cold),
+      .i_sum_rd           (sum_rd),
+      .i_sum_mode         (sum_mode),
+      .i_sum_sel          (sum_sel),
+      .o_sum_data         (sum_data),
+      .o_epoch_end        (epoch_end),
+      .o_est_epoch        (est_epoch),
+      .o_est_used         (est_used),
+      .o_est_drop         (est_drop),
+      .o_est_sat          (est_sat)
   );
+
+  // the step schedule starts cold again at an override and while the mode is not tracking
+  assign cold_restart = head_tag.apply | (mode != MODE_TRACKING);
+
+  always_comb begin
+    est_loop_cfg             = '0;
+    est_loop_cfg.hold_log2   = EST_HOLD_W'(est_cfg.hold_log2);
+    est_loop_cfg.kg_cold     = 4'(est_cfg.kg_cold);
+    est_loop_cfg.ks_cold     = 4'(est_cfg.ks_cold);
+    est_loop_cfg.n_cold      = 8'(est_cfg.n_cold);
+    est_loop_cfg.conv_epochs = 8'(est_cfg.conv_epochs);
+  end
 
   tic_loop #(
       .NUM_CH(NUM_CH),
@@ -282,12 +321,15 @@ module tic_top
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (loop_cfg),
+      .i_est_cfg      (est_loop_cfg),
       .i_loop_en      (loop_en),
       .i_verdict_valid(verdict_valid),
       .i_eligible     (eligible),
+      .i_epoch_end    (epoch_end),
+      .i_cold_restart (cold_restart),
+      .i_override     (head_tag.apply),
       .i_snap_s1      (snap_s1),
       .i_snap_s2      (snap_s2),
-      .i_snap_x       (snap_x),
       .i_snap_cnt     (snap_cnt),
       .i_state_off    (state_off),
       .i_state_gain   (state_gain),
@@ -299,8 +341,15 @@ module tic_top
       .o_shd_off      (shd_off),
       .o_shd_gain     (shd_gain),
       .o_shd_skew     (shd_skew),
+      .o_sum_rd       (sum_rd),
+      .o_sum_mode     (sum_mode),
+      .o_sum_sel      (sum_sel),
+      .i_sum_data     (sum_data),
       .o_converged    (converged),
-      .o_clamp_hit    (clamp_hit)
+      .o_clamp_hit    (clamp_hit),
+      .o_cold         (cold),
+      .o_est_held     (est_held),
+      .o_gs_update    (gs_update)
   );
 
   tic_regs #(
@@ -362,17 +411,6 @@ module tic_top
       .i_est_held       (est_held),
       .i_est_sat        (est_sat)
   );
-
-  // the spectral path is not yet in tic_stats and tic_loop, so its readback is held at the
-  // reset value and its settings are left unread
-  assign est_epoch = '0;
-  assign est_used  = '0;
-  assign est_drop  = '0;
-  assign est_held  = '0;
-  assign est_sat   = 1'b0;
-
-  logic unused_est_cfg;
-  assign unused_est_cfg = ^est_cfg;
 
   // latency token
 `ifndef SYNTHESIS

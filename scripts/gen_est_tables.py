@@ -56,8 +56,8 @@ def literal(value, width):
     return f"{width}'sd{value}"
 
 
-def render_array(name, values, width, signed, comment):
-    kind = f"logic signed [{width - 1}:0]" if signed else f"logic [{width - 1}:0]"
+def render_array(name, values, width, width_name, signed, comment):
+    kind = f"logic signed [{width_name}-1:0]" if signed else f"logic [{width_name}-1:0]"
     lines = [f"  // {comment}", f"  localparam {kind} {name}[{len(values)}] = '{{"]
     for i, v in enumerate(values):
         text = literal(v, width) if signed else f"{width}'d{v}"
@@ -79,15 +79,15 @@ def render_pkg():
         f"  localparam int EST_TW_W = {TW_W};",
         f"  localparam int EST_CS_W = {CS_W};",
         "",
-        render_array("EST_WIN", win, WIN_W, False, "periodic blackman window, 32767 full scale"),
+        render_array("EST_WIN", win, WIN_W, "EST_WIN_W", False, "periodic blackman window, 32767 full scale"),
         "",
-        render_array("EST_WRE", wre, TW_W, True, "real part of 2^15 exp(-j pi q / 256)"),
+        render_array("EST_WRE", wre, TW_W, "EST_TW_W", True, "real part of 2^15 exp(-j pi q / 256)"),
         "",
-        render_array("EST_WIM", wim, TW_W, True, "imaginary part of 2^15 exp(-j pi q / 256)"),
+        render_array("EST_WIM", wim, TW_W, "EST_TW_W", True, "imaginary part of 2^15 exp(-j pi q / 256)"),
         "",
-        render_array("EST_CW", cw, CS_W, True, "2^14 cos(2 pi i / 16)"),
+        render_array("EST_CW", cw, CS_W, "EST_CS_W", True, "2^14 cos(2 pi i / 16)"),
         "",
-        render_array("EST_SW", sw, CS_W, True, "2^14 sin(2 pi i / 16)"),
+        render_array("EST_SW", sw, CS_W, "EST_CS_W", True, "2^14 sin(2 pi i / 16)"),
         "",
         "endpackage",
         "",

@@ -30,8 +30,9 @@ constexpr int kModeTracking = 2;
 constexpr int kEnAll = 7;
 
 // word_tag_t, valid in the most significant bit
-constexpr uint8_t kTagWstart = 1u << 3;
-constexpr uint8_t kTagApply = 1u << 1;
+constexpr uint8_t kTagWstart = 1u << 4;
+constexpr uint8_t kTagApply = 1u << 2;
+constexpr uint8_t kTagRestart = 1u << 0;
 
 int64_t field_max(int width) { return (int64_t{1} << (width - 1)) - 1; }
 
@@ -49,6 +50,7 @@ struct Inputs {
   bool apply = false;
   bool start = false;
   bool done = false;
+  bool restart = false;
   bool shd_we = false;
   int shd_ch = 0;
   int64_t shd[kFields] = {};
@@ -71,6 +73,7 @@ class Model {
   // returns 1 for an apply swap, 2 for a loop swap, 0 for none
   int step(const Inputs& in) {
     const bool ws = wstart();
+    restart_ = false;
     if (in.start) {
       running_ = true;
       result_ = false;
@@ -105,6 +108,7 @@ class Model {
         }
       }
       if (swap) ++epoch_;
+      restart_ = swap == 1 || (swap == 2 && result_restart_);
       if (!running_) result_ = false;
       apply_pending_ = false;
       length_ = int64_t{1} << (in.win_log2 + kChW - 4);
@@ -116,6 +120,7 @@ class Model {
     if (in.done) {
       running_ = false;
       result_ = true;
+      result_restart_ = in.restart;
     }
     count_ = (count_ + 1 == length_) ? 0 : count_ + 1;
     return swap;
@@ -123,6 +128,9 @@ class Model {
 
   const Bank& bank() const { return bank_; }
   uint32_t epoch() const { return epoch_; }
+  // the restart bit of the tag in the cycle just stepped: an apply swap, or a loop swap of a
+  // result that updates gain or skew
+  bool restart() const { return restart_; }
 
  private:
   int64_t count_ = 0;
@@ -132,6 +140,8 @@ class Model {
   bool result_ = false;
   bool broken_ = false;
   bool first_ = false;
+  bool result_restart_ = false;
+  bool restart_ = false;
   int en_start_ = 0;
   int64_t shadow_[NUM_CH][kFields] = {};
   Bank bank_;
@@ -145,6 +155,7 @@ class Bench : public UnitBench<Vtic_coef> {
   void begin(const std::string& name) {
     open_case(name);
     swaps_[0] = swaps_[1] = swaps_[2] = 0;
+    restarts_ = 0;
     in_ = Inputs();
     for (int c = 0; c < NUM_CH; ++c) {
       for (int f = 0; f < kFields; ++f) in_.fg[c][f] = random_field(kWidth[f]);
@@ -168,6 +179,7 @@ class Bench : public UnitBench<Vtic_coef> {
 
   Inputs& in() { return in_; }
   int swaps(int kind) const { return swaps_[kind]; }
+  int restarts() const { return restarts_; }
   Model& model() { return model_; }
 
   int64_t random_field(int width) {
@@ -187,11 +199,15 @@ class Bench : public UnitBench<Vtic_coef> {
     check_cycle();
     const int swap = model_.step(in_);
     ++swaps_[swap];
+    const bool restart = (dut_->o_tag & kTagRestart) != 0;
+    if (restart != model_.restart()) error("tag restart %d, model %d", restart, model_.restart());
+    if (restart) ++restarts_;
     clock();
     check_banks();
     in_.apply = false;
     in_.start = false;
     in_.done = false;
+    in_.restart = false;
     in_.shd_we = false;
   }
 
@@ -213,7 +229,7 @@ class Bench : public UnitBench<Vtic_coef> {
   }
 
   // a full engine run: start, a shadow write for every channel, done
-  void engine_run(int64_t shadow[NUM_CH][kFields], int gap = 3) {
+  void engine_run(int64_t shadow[NUM_CH][kFields], int gap = 3, bool restart = false) {
     in_.start = true;
     step();
     for (int c = 0; c < NUM_CH; ++c) {
@@ -224,6 +240,7 @@ class Bench : public UnitBench<Vtic_coef> {
     }
     run(gap);
     in_.done = true;
+    in_.restart = restart;
     step();
   }
 
@@ -242,6 +259,7 @@ class Bench : public UnitBench<Vtic_coef> {
     dut_->i_apply = in_.apply;
     dut_->i_loop_start = in_.start;
     dut_->i_loop_done = in_.done;
+    dut_->i_loop_restart = in_.restart;
     dut_->i_shd_we = in_.shd_we;
     dut_->i_shd_ch = in_.shd_ch;
     dut_->i_shd_off = in_.shd[0] & ((1ull << (kOffW + kFrac)) - 1);
@@ -299,6 +317,7 @@ class Bench : public UnitBench<Vtic_coef> {
   Inputs in_;
   Model model_;
   int swaps_[3] = {};
+  int restarts_ = 0;
 };
 
 using Case = std::function<bool(Bench&)>;
@@ -497,7 +516,7 @@ bool random_ops(Bench& tb) {
       if (i == apply) in.apply = true;
       if (run && i == start) {
         tb.random_shadow(shadow);
-        tb.engine_run(shadow, static_cast<int>(tb.rng()() % 40));
+        tb.engine_run(shadow, static_cast<int>(tb.rng()() % 40), pct(tb.rng()) < 50);
         i += NUM_CH + 1;
       } else {
         tb.step();
@@ -505,6 +524,7 @@ bool random_ops(Bench& tb) {
     }
   }
   if (tb.swaps(1) == 0 || tb.swaps(2) == 0) tb.error("a swap kind never happened");
+  if (tb.restarts() <= tb.swaps(1)) tb.error("no loop swap restarted the estimator");
   return tb.end(-1, -1);
 }
 

@@ -34,11 +34,11 @@ constexpr int64_t kZMin = -(1 << (kZBits - 1));
 constexpr int kHalf = (DIFF_TAPS - 1) / 2;
 
 // word_tag_t, valid in the most significant bit
-constexpr uint8_t kTagValid = 1u << 4;
-constexpr uint8_t kTagWstart = 1u << 3;
-constexpr uint8_t kTagBypass = 1u << 2;
-constexpr uint8_t kTagApply = 1u << 1;
-constexpr uint8_t kTagTracking = 1u << 0;
+constexpr uint8_t kTagValid = 1u << 5;
+constexpr uint8_t kTagWstart = 1u << 4;
+constexpr uint8_t kTagBypass = 1u << 3;
+constexpr uint8_t kTagApply = 1u << 2;
+constexpr uint8_t kTagTracking = 1u << 1;
 
 // floor division by a power of two
 int64_t floor_shift(int64_t value, int shift) {
@@ -288,7 +288,7 @@ void reset_cycles(Bench& bench, int count, const int64_t* act) {
     Cycle in;
     in.rst_n = false;
     for (int l = 0; l < kLanes; ++l) in.z[l] = random_z(bench);
-    in.tag = static_cast<uint8_t>(bench.uniform(0, 31));
+    in.tag = static_cast<uint8_t>(bench.uniform(0, 63));
     for (int c = 0; c < NUM_CH; ++c) in.act[c] = act[c];
     bench.step(in);
   }
