@@ -57,11 +57,14 @@ elab-illegal:
 	  echo "elab: $$set stopped: $$(grep -m1 -o "$$name must be.*" $$log)"; \
 	done
 
+# the RAM macros of the synthesis view are black boxes here
+MACRO_STUBS := dv/unit/est_fft/macro_stubs.sv
+
 elab-set-%:
 	@mkdir -p $(INFRA_BUILD)/elab
-	slang -q $(SLANG_WARN) -D SYNTHESIS -f rtl/tic.f --top tic_top $(SLANG_PARAMS)
+	slang -q $(SLANG_WARN) -D SYNTHESIS -f rtl/tic.f $(MACRO_STUBS) --top tic_top $(SLANG_PARAMS)
 	$(YOSYS) -q -l $(INFRA_BUILD)/elab/$*.log \
-	  -p 'read_slang -D SYNTHESIS -f rtl/tic.f --top tic_top $(SLANG_PARAMS); script scripts/elab.ys'
+	  -p 'read_slang -D SYNTHESIS -f rtl/tic.f $(MACRO_STUBS) --top tic_top $(SLANG_PARAMS); script scripts/elab.ys'
 
 # tests
 test:

@@ -148,8 +148,8 @@ package tic_pkg;
 
   // reset values
   localparam logic [3:0] KO_RESET = 4'd4;
-  localparam logic [3:0] KG_RESET = 4'd4;
-  localparam logic [3:0] KS_RESET = 4'd4;
+  localparam logic [3:0] KG_RESET = 4'd1;
+  localparam logic [3:0] KS_RESET = 4'd1;
   localparam logic [4:0] KL_RESET = 5'd0;
   localparam int CONV_OFF_RESET_12 = 16384;
   localparam logic [15:0] CONV_GAIN_RESET = 16'd32768;
