@@ -88,6 +88,7 @@ package tic_pkg;
     logic bypass;
     logic apply;
     logic tracking;
+    logic restart;
   } word_tag_t;
 
   typedef struct packed {
@@ -110,6 +111,22 @@ package tic_pkg;
     logic [7:0]  min_fill;
   } qual_cfg_t;
 
+  // spectral estimator settings and readback widths
+  typedef struct packed {
+    logic [3:0] est_log2;
+    logic [3:0] est_cold_log2;
+    logic [4:0] floor_log2;
+    logic [4:0] hold_log2;
+    logic [1:0] kg_cold;
+    logic [1:0] ks_cold;
+    logic [3:0] n_cold;
+    logic [3:0] conv_epochs;
+  } est_cfg_t;
+
+  localparam int EST_EPOCH_W = 16;
+  localparam int EST_USED_W = 16;
+  localparam int EST_DROP_W = 32;
+
   // block verdict reasons
   localparam int BR_EMPTY = 0;
   localparam int BR_OVR = 1;
@@ -131,8 +148,8 @@ package tic_pkg;
 
   // reset values
   localparam logic [3:0] KO_RESET = 4'd4;
-  localparam logic [3:0] KG_RESET = 4'd4;
-  localparam logic [3:0] KS_RESET = 4'd4;
+  localparam logic [3:0] KG_RESET = 4'd1;
+  localparam logic [3:0] KS_RESET = 4'd1;
   localparam logic [4:0] KL_RESET = 5'd0;
   localparam int CONV_OFF_RESET_12 = 16384;
   localparam logic [15:0] CONV_GAIN_RESET = 16'd32768;
@@ -144,6 +161,14 @@ package tic_pkg;
   localparam logic [15:0] RHO_NYQ_TH_RESET = 16'd55706;
   localparam logic [7:0] GATE_MAX_RESET = 8'd128;
   localparam logic [7:0] MIN_FILL_RESET = 8'd16;
+  localparam logic [3:0] EST_LOG2_RESET = 4'd7;
+  localparam logic [3:0] EST_COLD_LOG2_RESET = 4'd5;
+  localparam logic [4:0] FLOOR_LOG2_RESET = 5'd16;
+  localparam logic [4:0] HOLD_LOG2_RESET = 5'd6;
+  localparam logic [1:0] KG_COLD_RESET = 2'd0;
+  localparam logic [1:0] KS_COLD_RESET = 2'd0;
+  localparam logic [3:0] N_COLD_RESET = 4'd4;
+  localparam logic [3:0] CONV_EPOCHS_RESET = 4'd3;
 
   // the offset unit follows the input lsb, so the threshold scales with DATA_W
   function automatic logic [15:0] conv_off_reset(input int data_w);
@@ -196,6 +221,12 @@ package tic_pkg;
   localparam logic [11:0] REG_STICKY_MISC = 12'h70C;
   localparam logic [11:0] REG_IRQ_EN = 12'h710;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h714;
+  localparam logic [11:0] REG_EST_CFG = 12'h060;
+  localparam logic [11:0] REG_EST_SCHED = 12'h064;
+  localparam logic [11:0] REG_EST_EPOCH = 12'h2D0;
+  localparam logic [11:0] REG_EST_USED = 12'h2D4;
+  localparam logic [11:0] REG_EST_DROP = 12'h2D8;
+  localparam logic [11:0] REG_EST_HELD = 12'h2DC;
 
   // per-channel snapshot record, eight words
   localparam int SNAP_STRIDE = 32;
@@ -206,11 +237,66 @@ package tic_pkg;
   localparam int SM_CLAMP_GAIN = 2;
   localparam int SM_CLAMP_SKEW = 3;
   localparam int SM_FREEZE = 4;
+  localparam int SM_EST_SAT = 5;
 
   // interrupt bits
   localparam int IRQ_CONVERGED = 0;
   localparam int IRQ_SATURATION = 1;
   localparam int IRQ_FREEZE = 2;
   localparam int IRQ_W = 3;
+
+  // spectral estimator transform
+  localparam int EST_WORDS_LOG2 = 5;
+  localparam int EST_X_W = 16;
+  localparam int EST_Y_W = 16;
+  localparam int EST_EXP_W = 5;
+  localparam int EST_BIN_IDX_W = 8;
+
+  typedef struct packed {
+    logic signed [EST_Y_W-1:0] im;
+    logic signed [EST_Y_W-1:0] re;
+  } est_cplx_t;
+
+  // per-block cross-spectral sums of one mode, tic_est_xspec to tic_est_ctrl
+  localparam int EST_U_W = 40;
+  localparam int EST_V_W = 48;
+  localparam int EST_S2_W = 56;
+
+  typedef struct packed {
+    logic signed [EST_S2_W-1:0] s2;
+    logic signed [EST_V_W-1:0]  s1;
+    logic signed [EST_U_W-1:0]  s0;
+    logic signed [EST_V_W-1:0]  v_im;
+    logic signed [EST_V_W-1:0]  v_re;
+    logic signed [EST_U_W-1:0]  u_im;
+    logic signed [EST_U_W-1:0]  u_re;
+  } est_blk_sums_t;
+
+  // epoch sums and solve results of the spectral estimator
+  localparam int EST_SUM_W = 64;
+  localparam int EST_SUMS = 7;
+  localparam int EST_SEL_W = 3;
+  localparam int EST_HOLD_W = 6;
+  localparam int EST_GE_W = 37;
+  localparam int EST_TE_W = 35;
+
+  typedef enum logic [EST_SEL_W-1:0] {
+    SUM_URE = 3'd0,
+    SUM_UIM = 3'd1,
+    SUM_VRE = 3'd2,
+    SUM_VIM = 3'd3,
+    SUM_S0  = 3'd4,
+    SUM_S1  = 3'd5,
+    SUM_S2  = 3'd6
+  } est_sum_e;
+
+  // settings of the epoch update in the loop engine
+  typedef struct packed {
+    logic [EST_HOLD_W-1:0] hold_log2;
+    logic [3:0]            kg_cold;
+    logic [3:0]            ks_cold;
+    logic [7:0]            n_cold;
+    logic [7:0]            conv_epochs;
+  } est_loop_cfg_t;
 
 endpackage
