@@ -1033,14 +1033,16 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
     power_add(p, transform(s));
   }
 
-  // the first epoch ends at the first verdict with 16 blocks in P
+  // the first epoch ends at the first verdict with 16 blocks in P, each counted once its pass
+  // is over
+  const uint64_t pass_over = 2048 + sp.pass_slots;
   uint32_t before = 0;
-  for (const Rec& b : sp.records) before += b.p_added && b.capture + 2048 < ends[0];
+  for (const Rec& b : sp.records) before += b.p_added && b.capture + pass_over < ends[0];
   uint32_t at_previous = 0;
   for (const Verdict& v : verdicts) {
     if (v.slot >= ends[0]) break;
     at_previous = 0;
-    for (const Rec& b : sp.records) at_previous += b.p_added && b.capture + 2048 < v.slot;
+    for (const Rec& b : sp.records) at_previous += b.p_added && b.capture + pass_over < v.slot;
   }
   if (before < 16 || at_previous >= 16) error("first epoch ends with %u blocks in P, %u at the verdict before", before, at_previous);
 

@@ -706,6 +706,12 @@ void SpectralPath::rest_phase(const StatsEvent& e) {
     if (!b.gated && !b.blind) {
       spectral::power_add(p_, b.y);
       b.rec.p_added = true;
+    }
+  }
+
+  // P holds the block once its pass is over
+  for (const Block& b : flight_) {
+    if (b.rec.p_added && t == b.rec.capture + kPassStart + pass_slots) {
       ++p_blocks_;
       ++p_blocks_total;
     }

@@ -430,13 +430,13 @@ TIC_TEST(est_drop_rules, TIC_ALL) {
             static_cast<unsigned long long>(gated_completions));
   src.gate = nullptr;
 
-  // a tone at fs/8 is judged blind in every qualifier block
+  // silence fails the block test of every qualifier block while the sub-block tests, floored,
+  // gate no word (a tone at k fs / NUM_CH would gate its words first)
   tb.step(4 * window);
   const uint64_t completions1 = env.spectral.completions;
   const uint32_t drop2 = est_read(tb, TIC_REG_EST_DROP);
   const uint64_t blind0 = env.spectral.drop_reason[1];
   adc.clear_signal();
-  adc.add_tone(0.125, tone_amplitude(tb.data_w()), 0.1);
   adc.commit();
   tb.step(6 * window);
   check_counters(tb, env, "blind");
