@@ -57,6 +57,17 @@ void cold_start(Tb& tb) {
   write_ctrl(tb, TIC_MODE_TRACKING, 7);
 }
 
+uint64_t loop_run_cycles(int num_ch, bool ends_epoch) {
+  switch (num_ch) {
+    case 4:
+      return ends_epoch ? 200 : 53;
+    case 8:
+      return ends_epoch ? 448 : 65;
+    default:
+      return ends_epoch ? 1136 : 89;
+  }
+}
+
 void short_epochs(Tb& tb, unsigned log2_blocks, unsigned n_cold, unsigned conv_epochs) {
   est_write(tb, TIC_REG_EST_CFG,
             TIC_EST_CFG_EST_LOG2(log2_blocks) | TIC_EST_CFG_EST_COLD_LOG2(log2_blocks) |

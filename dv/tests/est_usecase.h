@@ -37,6 +37,9 @@ double random_mismatch_tone(Tb& tb, AdcModel& adc);
 // reset, loop settings and tracking with every loop enabled
 void cold_start(Tb& tb);
 
+// cycles from o_loop_start to o_loop_done, longer at a run that ends an estimator epoch
+uint64_t loop_run_cycles(int num_ch, bool ends_epoch = false);
+
 // estimator epochs of 2^log2_blocks folded blocks in both phases, so that gain and skew
 // update within a few dozen windows, with N_COLD and CONV_EPOCHS as given
 void short_epochs(Tb& tb, unsigned log2_blocks, unsigned n_cold, unsigned conv_epochs);

@@ -15,9 +15,6 @@ namespace {
 constexpr uint32_t kVersion = 0x00010000u;
 constexpr uint32_t kBlockId = 0x54494143u;
 
-// wait after a verdict, past the end of the longest loop run (262 cycles)
-constexpr uint64_t kRunSettle = 400;
-
 // the next verdict of the model, returned once the loop run on it is over
 WindowVerdict settled_verdict(Tb& tb, EstEnv& env) {
   const uint64_t limit = tb.cycle() + 2 * tb.window_cycles(24) + 10000;
@@ -25,7 +22,8 @@ WindowVerdict settled_verdict(Tb& tb, EstEnv& env) {
   TIC_REQUIRE(!env.verdicts.empty(), "no window verdict in the model");
   const WindowVerdict v = env.verdicts.back();
   env.verdicts.clear();
-  tb.step(kRunSettle);
+  // past the end of the longest run, one that ends an estimator epoch
+  tb.step(loop_run_cycles(tb.num_ch(), true) + 150);
   return v;
 }
 

@@ -20,18 +20,6 @@ constexpr int64_t kHoldOff = 82;
 constexpr int64_t kHoldGain = 157;
 constexpr int64_t kHoldSkew = 13;
 
-// cycles from o_loop_start to o_loop_done
-uint64_t loop_run_cycles(int num_ch) {
-  switch (num_ch) {
-    case 4:
-      return 138;
-    case 8:
-      return 173;
-    default:
-      return 261;
-  }
-}
-
 // steps to the next window start; the cycle about to be driven starts it
 uint64_t next_window(Tb& tb, EstEnv& env) {
   tb.step();

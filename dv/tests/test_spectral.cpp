@@ -398,7 +398,7 @@ TIC_TEST(est_counters, TIC_ALL) {
 }
 
 // gated words and blind blocks drop every block they touch: with one invalid word in every
-// 2,048 slots, or a tone on its own images, EST_DROP counts every completion and EST_USED stays
+// 16 slots, or every qualifier block silent, EST_DROP counts every completion
 TIC_TEST(est_drop_rules, TIC_ALL) {
   const unsigned win_log2 = 14;
   const uint64_t window = tb.window_cycles(win_log2);
@@ -430,14 +430,13 @@ TIC_TEST(est_drop_rules, TIC_ALL) {
             static_cast<unsigned long long>(gated_completions));
   src.gate = nullptr;
 
-  // silence fails the block test of every qualifier block while the sub-block tests, floored,
-  // gate no word (a tone at k fs / NUM_CH would gate its words first)
+  // POW_MIN at its largest fails the silence test of every qualifier block while it floors
+  // every sub-block test, so no word is gated (a tone at k fs / NUM_CH would gate its words)
   tb.step(4 * window);
   const uint64_t completions1 = env.spectral.completions;
   const uint32_t drop2 = est_read(tb, TIC_REG_EST_DROP);
   const uint64_t blind0 = env.spectral.drop_reason[1];
-  adc.clear_signal();
-  adc.commit();
+  est_write(tb, TIC_REG_POW_MIN, 0xFFFFFF);
   tb.step(6 * window);
   check_counters(tb, env, "blind");
   const uint64_t blind_completions = env.spectral.completions - completions1;
