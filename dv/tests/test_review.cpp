@@ -538,12 +538,12 @@ void override_mean_shift(Tb& tb) {
   const double shift = 2.0 - 2.0 / nc;
   const int32_t gain_fg = static_cast<int32_t>(std::lround(1.1667 * TIC_GAIN_CLAMP / shift));
   const int32_t skew_fg = static_cast<int32_t>(std::lround(1.4 * TIC_SKEW_CLAMP / shift));
-  // small gain and skew steps from the first update keep its result close to the
+  // the smallest gain and skew steps from the first update keep its result close to the
   // mean-shifted foreground
   tb.reset(4);
   LoopCfg cfg = spec_loop_cfg(tb.data_w());
-  cfg.kg = 8;
-  cfg.ks = 8;
+  cfg.kg = 15;
+  cfg.ks = 15;
   write_loop_cfg(tb, cfg);
   short_epochs(tb, 1, 0, conv_epochs_of(kEstSchedReset));
   for (int c = 0; c < nc; ++c) {

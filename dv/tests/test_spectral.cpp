@@ -299,13 +299,15 @@ TIC_TEST(est_short_window_runs, TIC_CFG_SMALL) {
   int checked = 0;
   uint32_t last_epoch = 0;
   size_t runs_seen = 0;
+  bool run_before = false;
   for (int w = 0; w < windows; ++w) {
     to_fraction(tb, env, 0.5);
     const uint32_t epoch = est_read(tb, TIC_REG_EPOCH);
-    // a run started on the verdict of this window swaps in at the next start
     TIC_CHECK(epoch == env.coef.epoch, "window %d: EPOCH %u, model %u", w, epoch, env.coef.epoch);
-    if (env.runs.size() != runs_seen && epoch == last_epoch)
-      TIC_CHECK(false, "window %d: a loop run did not swap in", w);
+    // a run on the verdict early in the window before swapped in at this window's start
+    if (run_before && epoch == last_epoch)
+      TIC_CHECK(false, "window %d: the loop run of the window before did not swap in", w);
+    run_before = env.runs.size() != runs_seen;
     runs_seen = env.runs.size();
     last_epoch = epoch;
     ++checked;
