@@ -41,6 +41,9 @@ module tic_qual
   localparam int CH_W = $clog2(NUM_CH);
   localparam int BLK_WORDS_LOG2 = BLOCK_LOG2 + CH_W - LANE_W;
 
+  // at NUM_CH 8 and 16 an alternating tone is left to the spectral estimator
+  localparam bit ALT_TEST = NUM_CH == 4;
+
   localparam qual_cfg_t CFG_RESET = '{
       pow_min: POW_MIN_RESET,
       tone_th: TONE_TH_RESET,
@@ -412,7 +415,7 @@ module tic_qual
     blk_reasons[BR_OVR]      = i_blk_ovr;
     blk_reasons[BR_SILENCE]  = ((SILENCE_W + 1)'(pb_r) < (SILENCE_W + 1)'(silence_bound_r));
     blk_reasons[BR_TONE_DC]  = (m2_scaled > tone_bound);
-    blk_reasons[BR_TONE_ALT] = (a2_scaled > tone_bound);
+    blk_reasons[BR_TONE_ALT] = ALT_TEST && (a2_scaled > tone_bound);
     blk_reasons[BR_RHO_DC]   = (xb_scaled > dc_bound);
     blk_reasons[BR_RHO_NYQ]  = (-xb_scaled > nyq_bound);
   end

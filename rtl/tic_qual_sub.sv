@@ -18,6 +18,7 @@ module tic_qual_sub
 );
 
   localparam int CH_W = $clog2(NUM_CH);
+  localparam bit ALT_TEST = NUM_CH == 4;
   localparam int TH_W = $bits(TONE_TH_RESET);
   localparam int POW_W = $bits(POW_MIN_RESET);
   localparam int LANES_PER_CH = LANES / NUM_CH;
@@ -305,7 +306,7 @@ module tic_qual_sub
   always_comb begin
     reasons              = '0;
     reasons[BR_TONE_DC]  = loud_r && CMP_W'(ms_r) > CMP_W'(bound_r);
-    reasons[BR_TONE_ALT] = loud_r && CMP_W'(as_r) > CMP_W'(bound_r);
+    reasons[BR_TONE_ALT] = ALT_TEST && loud_r && CMP_W'(as_r) > CMP_W'(bound_r);
   end
 
   always_ff @(posedge i_clk) begin

@@ -32,6 +32,8 @@ constexpr int kSumW = kSW + kLaneW - kChW + kSubLog2;
 constexpr int kLW = kSW + kLaneW + kSubLog2;
 constexpr int kBrToneDc = 3;
 constexpr int kBrToneAlt = 4;
+// the alternating test runs at NUM_CH 4 only
+constexpr bool kAltTest = NUM_CH == 4;
 constexpr uint32_t kToneThReset = 19661;
 constexpr uint32_t kPowMinReset = 64;
 constexpr uint32_t kPowMinMax = (1u << 24) - 1;
@@ -104,7 +106,7 @@ SubResult judge(const int64_t s[NUM_CH], const int64_t a[NUM_CH], int64_t l, uin
   const u128 alt_lhs = (static_cast<u128>(NUM_CH) * as) << 15;
   const bool loud = lsq >= floor;
   const bool dc = dc_lhs > bound;
-  const bool alt = alt_lhs > bound;
+  const bool alt = kAltTest && alt_lhs > bound;
   r.trip = loud && (dc || alt);
   r.reasons = r.trip ? ((dc ? 1 << kBrToneDc : 0) | (alt ? 1 << kBrToneAlt : 0)) : 0;
   if (cov) {
@@ -493,7 +495,7 @@ bool noise(Bench& tb) {
   }
   const Coverage& c = tb.cov();
   return tb.end({{"dc trip", c.dc > 0},
-                 {"alternating trip", c.alt > 0},
+                 {"alternating trip at NUM_CH 4 only", (c.alt > 0) == kAltTest},
                  {"below floor", c.below_floor > 0},
                  {"tested and passed", c.tested_pass > 0},
                  {"gate high", c.gate_high > 0},
@@ -517,9 +519,13 @@ bool tones(Bench& tb, bool alternating) {
     tb.run(kBlkWords);
   }
   const Coverage& c = tb.cov();
-  if (alternating) {
+  if (alternating && kAltTest) {
     return tb.end({{"alternating trip", c.alt > 0},
                    {"gate high", c.gate_high > 0},
+                   {"nonzero alternating sums", c.alt_nonzero > 0}});
+  }
+  if (alternating) {
+    return tb.end({{"no alternating trip", c.alt == 0},
                    {"nonzero alternating sums", c.alt_nonzero > 0}});
   }
   return tb.end({{"dc trip", c.dc > 0}, {"gate high", c.gate_high > 0}});
@@ -542,7 +548,7 @@ bool pulsed(Bench& tb) {
   }
   const Coverage& c = tb.cov();
   return tb.end({{"dc trip", c.dc > 0},
-                 {"alternating trip", c.alt > 0},
+                 {"alternating trip at NUM_CH 4 only", (c.alt > 0) == kAltTest},
                  {"tested and passed", c.tested_pass > 0},
                  {"gate high", c.gate_high > 0},
                  {"gate low", c.gate_low > 0}});
@@ -592,7 +598,7 @@ bool invalid(Bench& tb) {
   return tb.end({{"invalid words", c.invalid_words > 0},
                  {"sub-block with no valid word", c.empty > 0},
                  {"dc trip", c.dc > 0},
-                 {"alternating trip", c.alt > 0},
+                 {"alternating trip at NUM_CH 4 only", (c.alt > 0) == kAltTest},
                  {"gate high", c.gate_high > 0}});
 }
 
@@ -628,7 +634,7 @@ bool bounds(Bench& tb) {
                  {"alternating ratio equal to the bound", c.alt_equal > 0},
                  {"floor equal to the bound", c.floor_equal > 0},
                  {"dc trip", c.dc > 0},
-                 {"alternating trip", c.alt > 0},
+                 {"alternating trip at NUM_CH 4 only", (c.alt > 0) == kAltTest},
                  {"below floor", c.below_floor > 0},
                  {"tested and passed", c.tested_pass > 0}});
 }
@@ -663,8 +669,8 @@ bool mixed(Bench& tb) {
   }
   const Coverage& c = tb.cov();
   return tb.end({{"dc trip", c.dc > 0},
-                 {"alternating trip", c.alt > 0},
-                 {"both trips", c.both > 0},
+                 {"alternating trip at NUM_CH 4 only", (c.alt > 0) == kAltTest},
+                 {"both trips at NUM_CH 4 only", (c.both > 0) == kAltTest},
                  {"below floor", c.below_floor > 0},
                  {"threshold of the block decides", c.threshold_matters > 0},
                  {"reset under traffic", c.resets >= 3},
