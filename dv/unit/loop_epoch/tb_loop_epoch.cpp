@@ -73,6 +73,11 @@ class Schedule {
  public:
   void reset() { *this = Schedule(); }
   void restart() { cold_count_ = 0; }
+  // an override starts the cold phase again and clears the quiet-update count
+  void override_applied() {
+    cold_count_ = 0;
+    epoch_count_ = 0;
+  }
   bool cold(const EstCfg& est) const { return cold_count_ < est.n_cold; }
 
   // offset quiet over windows, gain and skew quiet over updating epochs
@@ -100,6 +105,7 @@ struct Expect {
   unsigned clamp_hit = 0;
   bool converged = false;
   unsigned held = 0;
+  bool gs_update = false;
 };
 
 class Bench : public UnitBench<Vtic_loop> {
@@ -111,6 +117,7 @@ class Bench : public UnitBench<Vtic_loop> {
     dut_->i_eligible = 0;
     dut_->i_epoch_end = 0;
     dut_->i_cold_restart = 0;
+    dut_->i_override = 0;
     dut_->eval();
   }
 
@@ -159,6 +166,7 @@ class Bench : public UnitBench<Vtic_loop> {
     dut_->eval();
     ++cycle_;
     dut_->i_cold_restart = 0;
+    dut_->i_override = 0;
     if (rd && mode < kModes && sel < kSums) {
       dut_->i_sum_data = static_cast<uint64_t>(field(sums_[mode], sel));
     } else {
@@ -169,6 +177,13 @@ class Bench : public UnitBench<Vtic_loop> {
   void cold_restart() {
     dut_->i_cold_restart = 1;
     sched_.restart();
+    step();
+  }
+
+  void override_applied() {
+    dut_->i_cold_restart = 1;
+    dut_->i_override = 1;
+    sched_.override_applied();
     step();
   }
 
@@ -196,6 +211,7 @@ class Bench : public UnitBench<Vtic_loop> {
 
     // gain and skew move at updating epochs only
     const unsigned en = update ? j.enables : j.enables & kEnOff;
+    e.gs_update = (en & (kEnGain | kEnSkew)) != 0;
     int64_t g3[NUM_CH];
     int64_t k3[NUM_CH];
     int64_t gsum = 0;
@@ -278,12 +294,16 @@ class Bench : public UnitBench<Vtic_loop> {
           dut_->o_converged, want.converged);
     check(dut_->o_est_held == want.held, "o_est_held 0x%x, expected 0x%x", dut_->o_est_held,
           want.held);
+    check(static_cast<bool>(dut_->o_gs_update) == want.gs_update, "o_gs_update %d, expected %d",
+          dut_->o_gs_update, want.gs_update);
+    if (want.gs_update) ++gs_updates_;
     step();
     job_epoch_ = false;
     return cycles;
   }
 
   bool result_converged() const { return dut_->o_converged; }
+  long gs_updates() const { return gs_updates_; }
 
   bool cold_out(const EstCfg& est) const {
     return static_cast<bool>(dut_->o_cold) == sched_.cold(est);
@@ -326,6 +346,7 @@ class Bench : public UnitBench<Vtic_loop> {
   bool job_epoch_ = false;
   unsigned held_ = 0;
   long checks_ = 0;
+  long gs_updates_ = 0;
 };
 
 using Case = std::function<bool(Bench&)>;
@@ -457,8 +478,10 @@ bool epoch_convergence(Bench& tb) {
     }
     tb.run(j);
     converged += tb.result_converged();
+    if (i % 40 == 30) tb.override_applied();
   }
   tb.check(converged > 5, "CONVERGED rose in only %d runs", converged);
+  tb.check(tb.gs_updates() > 0, "no run flagged a gain or skew update");
   return tb.end();
 }
 
