@@ -8,5 +8,6 @@ Anahuac-TIADC
    microarchitecture
    differentiator
    loop
+   estimator
    verification
    design_review

@@ -4,11 +4,13 @@ Loop engine
 ``tic_loop`` turns the snapshot of an eligible window into the next loop state
 of every channel. It is a sequential engine with one shared 26 x 26 signed
 multiplier and one shift-and-subtract divider. It estimates each channel's
-offset, gain and skew error from the snapshot sums, moves the committed loop
-state by a fraction ``2^-k`` of the error, applies leakage and the clamps,
-removes the mean of gain and skew, and writes the result into the shadow bank
-of ``tic_coef``. ``tic_coef`` swaps the result in at the next window start
-under the rules of :doc:`interface`.
+offset error from the snapshot sums. At a run that ends an estimator epoch,
+``tic_loop_solve`` also solves the epoch sums of the spectral estimator for
+the gain and skew errors (:doc:`estimator`). The engine moves the committed
+loop state by a fraction ``2^-k`` of each error, applies leakage and the
+clamps, removes the mean of gain and skew, and writes the result into the
+shadow bank of ``tic_coef``. ``tic_coef`` swaps the result in at the next
+window start under the rules of :doc:`interface`.
 
 Ports
 -----
@@ -24,6 +26,10 @@ Ports
      - in
      - ``loop_cfg_t``
      - steps, leakage shift and convergence settings from STEP and CONV_*
+   * - ``i_est_cfg``
+     - in
+     - ``est_loop_cfg_t``
+     - HOLD_LOG2, KG_COLD, KS_COLD, N_COLD and CONV_EPOCHS
    * - ``i_loop_en``
      - in
      - 3
@@ -36,10 +42,24 @@ Ports
      - in
      - 1
      - the judged window is eligible, valid with ``i_verdict_valid``
-   * - ``i_snap_s1``, ``i_snap_s2``, ``i_snap_x``
+   * - ``i_epoch_end``
+     - in
+     - 1
+     - the run ends an estimator epoch, valid with ``i_verdict_valid``
+   * - ``i_cold_restart``
+     - in
+     - 1
+     - start the cold phase of the step schedule again, held while the mode is
+       not tracking and pulsed at an override
+   * - ``i_override``
+     - in
+     - 1
+     - an override is swapped in, clears the count of quiet gain and skew
+       updates
+   * - ``i_snap_s1``, ``i_snap_s2``
      - in
      - ``NUM_CH`` x 48
-     - snapshot sums S1, S2 and X per channel
+     - snapshot sums S1 and S2 per channel
    * - ``i_snap_cnt``
      - in
      - 26
@@ -48,6 +68,14 @@ Ports
      - in
      - ``NUM_CH`` x 24, 26, 23
      - committed loop state
+   * - ``o_sum_rd``, ``o_sum_mode``, ``o_sum_sel``
+     - out
+     - 1, ``log2(NUM_CH / 2)``, 3
+     - read of epoch sum ``o_sum_sel`` of mode ``o_sum_mode + 1``
+   * - ``i_sum_data``
+     - in
+     - 64
+     - the epoch sum read in the previous cycle
    * - ``o_loop_start``
      - out
      - 1
@@ -76,6 +104,18 @@ Ports
      - out
      - 3
      - a clamp acted on the parameter in this run, one cycle
+   * - ``o_cold``
+     - out
+     - 1
+     - the step schedule is in its cold phase
+   * - ``o_est_held``
+     - out
+     - ``NUM_CH / 2``
+     - EST_HELD, the held modes of the last run that ended an epoch
+   * - ``o_gs_update``
+     - out
+     - 1
+     - the result moves gain or skew, valid with ``o_loop_done``
 
 The module has the parameters ``NUM_CH`` and ``DATA_W`` of the block, because
 the offset step converts ``s`` units into offset units.
@@ -105,18 +145,24 @@ The run takes a fixed number of cycles from ``o_loop_start`` to
 
    * - ``NUM_CH``
      - Cycles from ``o_loop_start`` to ``o_loop_done``
+     - At a run that ends an epoch
    * - 4
-     - 138
+     - 53
+     - 200
    * - 8
-     - 173
+     - 65
+     - 448
    * - 16
-     - 261
+     - 89
+     - 1,136
 
 A parameter whose enable was low at the start keeps its committed value. Its
 shadow value is the value of ``i_state_*``, it takes no leakage, no clamp and
-no mean removal, and it plays no part in CONVERGED or ``o_clamp_hit``. The
-estimates of the other parameters are computed in the same way whatever the
-enables are.
+no mean removal, and it plays no part in CONVERGED or ``o_clamp_hit``. Gain
+and skew are treated as disabled at a run that does not end an epoch, and at
+one that ends an epoch with every mode held. ``o_gs_update`` is high with
+``o_loop_done`` when the run ended an epoch with gain or skew enabled and not
+every mode held, and ``tic_coef`` then restarts the estimator at the swap.
 
 Notation
 --------
@@ -147,8 +193,8 @@ All quantities are integers. ``NC`` is ``NUM_CH`` and ``lc = log2(NC)``.
 cycle, so ``1 / n`` is known to one part in ``2^23`` with no division
 operator and no table.
 
-The snapshot gives, per channel ``c``, the sums ``S1_c``, ``S2_c`` and
-``X_c`` (48-bit signed) and the word count ``cnt``. The committed state of a
+The snapshot gives, per channel ``c``, the sums ``S1_c`` and ``S2_c`` (48-bit
+signed) and the word count ``cnt``. The committed state of a
 channel is ``O_c``, ``G_c`` and ``T_c`` (offset, gain and skew, in units of
 ``2^-10`` of the active units). ``c + 1`` is taken modulo ``NC``.
 
@@ -163,91 +209,43 @@ Window scalars
    W2  = bitwise OR over c of max(S2_c, 0)
    L   = lo(W2), or 0 when W2 = 0
    Em  = ceil((L + 1 - eN) / 2)               exponent of the channel means
-   p   = 2 Em - (L + 1 - eN)                  0 or 1
    sa  = eN + Em - 23
-   sb  = L - 23
 
-A window with ``N = 0`` is void. Its offset, gain and skew estimates are all
-zero, and the update steps below still run with those zeros.
+A window with ``N = 0`` is void. Its offset estimates are zero, and the update
+steps below still run with them.
 
-Channel statistics
-------------------
+Channel means
+-------------
 
-For every channel, with ``m_c`` in units of ``2^(Em - 24)`` ``s`` and
-``P_c``, ``C_c`` in units of ``2^(2 Em - 48)`` ``s`` squared:
+For every channel, with ``m_c`` in units of ``2^(Em - 24)`` ``s``:
 
 .. code-block:: text
 
    S1m_c = sat25( sh(S1_c, sa) )
-   m_c   = sat25( rnd(S1m_c * rN, 23) )        mean
-   S2m_c = sh(max(S2_c, 0), sb)                 below 2^24
-   Xm_c  = sat25( sh(X_c, sb) )
-   q_c   = sh(S2m_c * rN, p)
-   x_c   = sh(Xm_c * rN, p)
-   P_c   = q_c - m_c * m_c                      power about the mean
-   C_c   = x_c - m_c * m_(c+1)                  covariance with the next channel
+   m_c   = sat25( rnd(S1m_c * rN, 23) )
 
-The common exponent follows the largest power of the window, so every power
-and covariance keeps at least 22 significant bits however quiet the signal
-is. The centring terms use the same ``rN`` as the sums, and the error of
-``rN`` (below ``2^-23``) leaves a bias of that order times ``m_c^2``, which
-vanishes as the offsets converge.
-
-Window power and normalisation
-------------------------------
-
-.. code-block:: text
-
-   Pbar = sh(sum_c P_c, lc)
-   Cbar = sh(sum_c C_c, lc)
-
-If ``Pbar <= 0`` or the window is void, every gain and skew estimate is zero.
-Otherwise:
-
-.. code-block:: text
-
-   sc    = lo(Pbar) - 22
-   Pn    = sh(Pbar, sc)                         in [2^22, 2^23)
-   Cn    = sat25( sh(Cbar, sc) )
-   Pn_c  = sat25( sh(P_c, sc) )
-   Cn_c  = sat25( sh(C_c, sc) )
-   rP    = rec(2 Pn)                            1/(2 Pbar) in Pn units ~ rP * 2^-47
-   Dc    = Pn - Cn
-
-If ``Dc <= 0`` every skew estimate is zero. Otherwise:
-
-.. code-block:: text
-
-   Q     = Pn * Dc
-   LD    = lo(Q)
-   rD    = rec(norm(Q))                         1/Q ~ rD * 2^-(24 + LD)
+The exponent follows the largest power of the window, so a mean keeps its
+precision however quiet the signal is.
 
 Estimates
 ---------
 
-The gain error ``e_c`` is ``(P_c - P) / (2 P)`` in units of ``2^-28``, and
-the skew error ``a_c`` is in units of ``2^-26`` sample period:
+The offset step is:
 
 .. code-block:: text
-
-   e_c   = sat27( rnd((Pn_c - Pn) * rP, 19) )
-
-   num_j = Cn_j * (2 Pn) - Cn * (Pn_j + Pn_(j+1))     j = 0 .. NC-1
-   v_j   = sat26( sh(num_j, LD - 25) )
-   u_j   = rnd(v_j * rD, 24)                   spacing error at boundary j
-   t_0   = 0
-   t_c   = t_(c-1) - u_(c-1)                   c = 1 .. NC-1
-   a_c   = t_c - rnd(sum_c t_c, lc)
 
    so    = 21 + KO - Em - DATA_W
    f_c   = sat25( rnd(m_c, so) )               offset step in state units
 
-``u_j`` is the spacing error between channel ``j`` and channel ``j + 1``
-times the slope of the autocorrelation at one sample, divided by
-``P - C``. ``u_(NC-1)`` is not needed, because the spacing errors around the
-ring sum to zero. ``f_c`` is ``2^-KO`` times the mean of channel
-``c`` converted from ``s`` units to offset state units, one ``s`` unit being
-``2^(DATA_W + 3)`` state units.
+``f_c`` is ``2^-KO`` times the mean of channel ``c`` converted from ``s`` units
+to offset state units, one ``s`` unit being ``2^(DATA_W + 3)`` state units.
+
+The gain error ``ge_c`` (37 bits, units of ``2^-28``) and the skew error
+``te_c`` (35 bits, units of ``2^-26`` sample period) of a run that ends an
+epoch are those of :doc:`estimator`, section Channel estimates.
+``tic_loop_solve`` reads the epoch sums mode by mode through the read port
+while the offset phases run, on its own pipelined multiplier and restoring
+divider.
 
 Update
 ------
@@ -257,8 +255,8 @@ For every enabled parameter and every channel, in this order:
 .. code-block:: text
 
    offset    o1 = O_c + f_c
-   gain      g1 = G_c - rnd(e_c, KG)
-   skew      k1 = T_c + rnd(a_c, KS)
+   gain      g1 = G_c - sat31( rnd(ge_c, KGe) )
+   skew      k1 = T_c + sat31( rnd(te_c, KSe) )
 
    leakage   x2 = x1 - rnd(x1, KL)     when KL > 0, else x2 = x1
    clamp     x3 = x2 clamped to [-LIM * 2^10, LIM * 2^10]
@@ -266,7 +264,11 @@ For every enabled parameter and every channel, in this order:
              k4 = k3 - rnd(sum_c k3_c, lc)
              o4 = o3
 
-``LIM`` is 4096 for offset, 15729 for gain and 1638 for skew. ``x4`` is the
+``KGe`` and ``KSe`` are KG_COLD and KS_COLD in the cold phase of the step
+schedule and KG and KS of STEP after it (:doc:`estimator`, section Update).
+The saturation to 31 bits changes no written value, because a larger step
+takes the state past its clamp either way. ``LIM`` is 4096 for offset, 15729
+for gain and 1638 for skew. ``x4`` is the
 value written to the shadow bank, and a disabled parameter writes its
 committed value instead. The mean removal leaves a mean of at least ``-1/2``
 and below ``1/2`` state unit.
@@ -286,36 +288,16 @@ each value for any input, with saturation where stated above.
      - Bits
    * - ``N``
      - 28 unsigned
-     - ``rN``, ``rP``, ``rD``
+     - ``rN``
      - 24 unsigned
-   * - ``S1m``, ``Xm``, ``m``
+   * - ``S1m``, ``m``
      - 25
-     - ``S2m``
-     - 24 unsigned
-   * - ``q``, ``x``
-     - 49, 50
-     - ``P_c``, ``C_c``
-     - 50, 51
-   * - ``Pbar``, ``Cbar``
-     - 50, 51
-     - ``Pn``, ``Cn``, ``Pn_c``, ``Cn_c``
+     - ``f``
      - 25
-   * - ``Dc``
-     - 26
-     - ``Q``
-     - 48 unsigned
-   * - ``e``
-     - 27
-     - ``num``
-     - 51
-   * - ``v``, ``u``
-     - 26
-     - ``t``, ``a``
-     - 30, 31
-   * - ``f``
-     - 25
+   * - ``ge``, ``te``
+     - 37, 35
      - ``o1``, ``g1``, ``k1``
-     - 26, 28, 32
+     - 26, 32, 32
 
 Clamp hits and convergence
 --------------------------
@@ -324,105 +306,64 @@ Clamp hits and convergence
 ``o_loop_done`` cycle when that parameter is enabled and ``x3 != x2`` for at
 least one channel.
 
-A run is quiet when ``|x4_c - x_c| < CONV_x`` for every enabled parameter
-and every channel, where ``x_c`` is the committed value and ``CONV_x`` the
-threshold of the parameter (CONV_OFF, CONV_GAIN or CONV_SKEW). A run with no
-enabled parameter is quiet. An 8-bit counter of consecutive quiet runs is
-cleared by a run that is not quiet and otherwise counts up, stopping at 255.
-At the end of every run ``o_converged`` is set to whether that run was quiet
-and the counter has reached ``CONV_WIN``, so it is cleared by the first
-eligible window that is not quiet. Reset clears the counter and
+A run is quiet for the offset when ``|x4_c - x_c| < CONV_OFF`` for every
+channel, where ``x_c`` is the committed value, or when the offset loop is
+disabled. An 8-bit counter of consecutive quiet runs is cleared by a run that
+is not quiet and otherwise counts up, stopping at 255. Gain and skew have a
+second counter of quiet updates, which counts only at runs that update gain
+or skew, under the rule of :doc:`estimator` (section Convergence) with the
+thresholds CONV_GAIN and CONV_SKEW. It is cleared by an update that is not
+quiet, by ``i_override`` and by reset. At the end of every run
+``o_converged`` is set when the run was quiet for the offset, the first
+counter has reached ``CONV_WIN`` and the second has reached CONV_EPOCHS, or
+gain and skew are both disabled. Reset clears both counters and
 ``o_converged``.
 
 Loop gains and default steps
 ----------------------------
 
-Statistics of window ``W`` are turned into a result during window ``W + 1``
-and swapped in at the start of window ``W + 2``, and the engine reads the
-state committed at the start of window ``W + 1``. An error ``x`` thus
-follows ``x(n+2) = x(n+1) - mu x(n)``, which is stable for ``mu < 1`` and
-free of overshoot for ``mu <= 1/4``. The loop gains ``mu`` are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Loop
-     - Gain ``mu``
-     - Default step
-     - ``mu`` at the default
-   * - offset
-     - ``2^-KO``
-     - KO = 4
-     - 1/16
-   * - gain
-     - ``2^-KG``
-     - KG = 4
-     - 1/16
-   * - skew
-     - ``kappa 2^-KS``
-     - KS = 4
-     - 0.05 to 0.125
-
-For the skew loop ``kappa = -2 pi f cot(pi f)`` for a tone at ``f`` cycles
-per sample, and the spectrum-weighted value of that for a broadband signal.
-It is 2 near DC, 1.57 at 0.25 fs and 0.82 at 0.40 fs, so the skew gain stays
-below 1/8. The differentiator's droop near the band edge lowers it further
-and does not bias the result.
-
-With ``mu = 1/16`` an error falls by a factor of ``e`` in about 17 windows.
-Offsets of 64 LSB fall to 0.3 LSB, gains of 3% to 0.02% and skews of 1% to
-0.01% of a sample period in 80 to 100 windows of ``2^12`` samples, well inside
+Statistics of window ``W`` are turned into an offset result during window
+``W + 1`` and swapped in at the start of window ``W + 2``, and the engine reads
+the state committed at the start of window ``W + 1``. An offset error ``x``
+thus follows ``x(n+2) = x(n+1) - mu x(n)`` with ``mu = 2^-KO``, which is
+stable for ``mu < 1`` and free of overshoot for ``mu <= 1/4``. At the default
+KO = 4 an error falls by a factor of ``e`` in about 17 windows, and offsets of
+64 LSB fall to 0.3 LSB in 80 to 100 windows of ``2^12`` samples, well inside
 the 512 windows that ``2^24`` samples per channel allow at ``NUM_CH`` 8.
-Smaller steps lower the loop noise from random traffic by ``sqrt(2)`` per
-step, and larger steps up to ``k = 2`` remain stable. Leakage is off by
-default (KL = 0), because it pulls every coefficient towards zero and leaves
-a residual of ``2^-KL`` of the correction in proportion to ``1/mu``.
 
-The default CONV thresholds are set from the spur target of -72 dBFS for a
--1 dBFS tone at ``DATA_W`` 12. A residual error ``x`` that the loop is still
-removing moves the state by ``mu x`` per run, so a run can only be quiet when
-the residual is below ``CONV_x / mu``. CONV_WIN is 48, three time constants at
-``mu = 1/16``, and the residual falls by a further factor of ``e^3`` (at
-least ``e^2.5`` for the skew loop) before CONVERGED rises. The table gives the
-largest residual left at that point and the worst image it can cause.
+Gain and skew move once per estimator epoch. The swap of an update restarts
+the epoch, so the next estimate measures the corrected set and an error
+follows ``x(n+1) = (1 - 2^-k) x(n)``, which is stable and free of overshoot
+for every ``k``. The cold steps KG_COLD and KS_COLD (0 at reset) take the
+whole estimated error in the first N_COLD (4) updates, and the tracking steps
+KG and KS (1 at reset) take half of it after that, which lowers the noise that
+each estimate leaves in the state.
 
-.. list-table::
-   :header-rows: 1
+Smaller steps lower the loop noise from random traffic, and larger offset
+steps up to ``KO = 2`` remain stable. Leakage is off by default (KL = 0),
+because it pulls every coefficient towards zero and leaves a residual of
+``2^-KL`` of the correction in proportion to the inverse loop gain.
 
-   * - Register
-     - Default
-     - Residual when CONVERGED rises
-     - Worst image
-   * - CONV_OFF
-     - 16384
-     - 13100 offset units, 0.2 LSB
-     - -78 dBFS
-   * - CONV_GAIN
-     - 32768
-     - 26200 gain units, 0.01%
-     - -81 dBFS
-   * - CONV_SKEW
-     - 4096
-     - 7000 skew units, 0.01% of a sample period
-     - -72.5 dBFS at 0.40 fs
-   * - CONV_WIN
-     - 48
-     -
-     -
+The default CONV_OFF is set from the spur target of -72 dBFS for a -1 dBFS
+tone at ``DATA_W`` 12. A residual offset ``x`` that the loop is still removing
+moves the state by ``mu x`` per run, so a run can only be quiet when the
+residual is below ``CONV_OFF / mu``. CONV_WIN is 48, three time constants at
+``mu = 1/16``, so the residual falls by a further factor of ``e^3`` before
+CONVERGED rises, to at most 13100 offset units (0.2 LSB), whose worst image is
+-78 dBFS. An update of gain or skew by ``2^-k`` of its estimate is quiet when
+the estimated error is below ``2^k`` CONV_GAIN or CONV_SKEW, that is 0.024% of
+gain and 0.012% of a sample period at the tracking steps of reset.
 
-The table is for ``DATA_W`` 12. The offset unit is tied to the input LSB, so
-the same spur margin needs CONV_OFF scaled by ``2^(DATA_W - 12)``, and its
-reset value is scaled that way and saturated to the field: 4096 at ``DATA_W``
-10, 8192 at 11, 32768 at 13 and 65535 at 14.
+The offset unit is tied to the input LSB, so the same spur margin needs
+CONV_OFF scaled by ``2^(DATA_W - 12)``, and its reset value is scaled that way
+and saturated to the field: 4096 at ``DATA_W`` 10, 8192 at 11, 32768 at 13 and
+65535 at 14.
 
-Steady updates that do not come from a residual are larger than the residual
-they leave. A coherent tone leaves a channel mean of alternating sign in
-every window, which moves the offset state by a full update and back, so the
-state error is about half an update. This is why the thresholds are not
-smaller. A tone within about 0.035 fs of a blind band still moves the offset
-by more than CONV_OFF at the default window, and broadband noise moves the
-skew state by more than CONV_SKEW at the default step, so CONVERGED stays low
-in both cases.
+A coherent tone leaves a channel mean of alternating sign in every window,
+which moves the offset state by a full update and back, so the state error is
+about half an update. This is why CONV_OFF is not smaller. A tone within about
+0.035 fs of a blind band still moves the offset by more than CONV_OFF at the
+default window, so CONVERGED stays low in that case.
 
 Schedule
 --------
@@ -438,22 +379,14 @@ one wide add.
    * - Phase
      - Work
    * - setup
-     - ``N``, ``eN``, ``L`` and the shift amounts
+     - ``N``, ``eN``, ``L`` and the shift amounts, and at a run that ends an
+       epoch the start of ``tic_loop_solve``
    * - reciprocal of ``N``
      - 24 divider cycles
    * - means
      - ``m_c``, one multiply per channel
-   * - statistics
-     - ``q_c``, ``m_c^2``, ``x_c``, ``m_c m_(c+1)``, four multiplies per
-       channel, and the sums of ``P_c`` and ``C_c``
-   * - normalisation
-     - ``Pn``, ``Cn`` and ``Q``, then ``rP`` in 24 divider cycles while every
-       ``P_c`` and ``C_c`` is scaled to ``Pn_c`` and ``Cn_c``
-   * - estimates
-     - ``e_c`` and ``num_j``, three multiplies per channel, while ``rD`` is
-       computed
-   * - spacing
-     - ``u_j`` and the running sum ``t_c``, one multiply per boundary
+   * - solve
+     - at a run that ends an epoch, wait for ``ge_c`` and ``te_c``
    * - update
      - ``x1`` to ``x3``, one channel per cycle, and the sums for the mean
    * - write

@@ -7,7 +7,9 @@ coefficient banks. ``tic_ingest`` and ``tic_diff`` form the datapath.
 ``tic_stats`` and ``tic_qual`` watch the corrected output, and ``tic_loop``
 turns each eligible window's statistics into new coefficients. ``tic_regs`` is
 the APB4 register file. Every unit runs on ``i_clk`` with the synchronous
-active-low reset, and there is no RAM, clock gate or clock crossing.
+active-low reset, and there is no clock gate or clock crossing. The only RAMs
+are the one-port arrays of the spectral path in ``tic_stats``, each behind the
+``tic_ram_sp`` wrapper.
 
 .. code-block:: text
 
@@ -209,6 +211,51 @@ the bypass flag, and the apply and tracking flags of the first word of window
 ``W + 1``. The window sums then restart from zero with no block lost. WIN_COUNT
 increments with every snapshot.
 
+Spectral path
+~~~~~~~~~~~~~
+
+``tic_stats`` also holds the gain and skew estimator of :doc:`estimator`,
+built from ``tic_est_ctrl``, ``tic_est_fft``, ``tic_est_xspec`` and
+``tic_est_weight``. It takes the 16 values of ``s`` of a word from the
+rounding stage of the sums above, with the word's control registered once
+more so that both arrive together: the window start, the acceptance of the
+word gate, the bypass flag, whether a valid word carries an overrange flag in
+any lane, and the restart flag. The restart flag is the ``restart`` bit of
+the word tag, which ``tic_coef`` sets on the first word of a window whose swap
+took a loop result with a gain or skew update, or applied an override. The
+block verdicts of ``tic_qual`` reach the path in the cycle they reach the
+sums, and the window verdict and its eligibility in the cycle they reach
+``tic_loop``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Use
+   * - ``o_epoch_end``
+     - to ``tic_loop``
+     - with the verdict, the run ends an estimator epoch and solves
+   * - ``i_sum_rd``, ``i_sum_mode``, ``i_sum_sel``, ``o_sum_data``
+     - with ``tic_loop``
+     - read port of the epoch sums, data in the next cycle
+   * - ``i_cold``
+     - from ``tic_loop``
+     - the step schedule is in its cold phase
+   * - ``i_est_log2``, ``i_est_cold_log2``, ``i_floor_log2``
+     - from ``tic_regs``
+     - EST_CFG fields
+   * - ``o_est_epoch``, ``o_est_used``, ``o_est_drop``
+     - to ``tic_regs``
+     - EST_EPOCH, EST_USED and EST_DROP
+   * - ``o_est_sat``
+     - to ``tic_regs``
+     - a fold saturated, sets STICKY_MISC.EST_SAT
+
+The slot counter of ``tic_est_ctrl`` starts with the first window-start word
+that reaches the path after reset, 35 cycles after the word was presented at
+``i_data``.
+
 Qualifier
 ---------
 
@@ -267,8 +314,8 @@ sub-block trips when
 with the TONE_TH and POW_MIN sampled for the block that holds the sub-block.
 The first condition keeps a quiet sub-block, whose few LSB of offset would
 otherwise read as a DC-class tone, out of the tone tests, so silence is still
-judged by the block's silence test. The alternating test runs at every
-``NUM_CH``, like the block test. The sum of
+judged by the block's silence test. The alternating test trips only at
+``NUM_CH`` 4, like the block test. The sum of
 magnitudes replaces the power because it needs no multiplier per lane, and
 ``L^2 / NUM_CH`` never exceeds ``128 / NUM_CH`` times the sum of ``s^2``, so a
 sub-block that the block rule would judge a tone always trips. The threshold is
@@ -349,7 +396,7 @@ S1 squared, ``A2`` the sum of A squared and ``XB`` the sum of X:
      - ``PB < POW_MIN * nb * NUM_CH``
    * - DC-class tone, ``k fs / NUM_CH``
      - ``M2 * 2^16 > TONE_TH * nb * PB``
-   * - alternating tone, odd ``k fs / (2 NUM_CH)``
+   * - alternating tone, odd ``k fs / (2 NUM_CH)``, ``NUM_CH`` 4 only
      - ``A2 * 2^16 > TONE_TH * nb * PB``
    * - near DC
      - ``XB * 2^16 > RHO_DC_TH * PB``
@@ -368,9 +415,12 @@ start after reset. The window verdict, its reasons and the block reasons hold
 their values until the next verdict.
 
 A tone at ``k fs / NUM_CH`` is constant within every sub-ADC and one at an odd
-multiple of ``fs / (2 NUM_CH)`` alternates, so each falls on its own images and
-must be masked before any estimate is made. Such a tone that is on for only
-part of a block keeps the block's ratio near its duty, below TONE_TH, while it
+multiple of ``fs / (2 NUM_CH)`` alternates, so each falls on its own images.
+The DC-class tone drags the offset loop and is masked at every ``NUM_CH``. At
+``NUM_CH`` 8 and 16 an alternating tone is left to the spectral estimator,
+which holds the modes whose images fall on the tone and updates the rest, so
+the alternating tests only trip at ``NUM_CH`` 4. A masked tone that is on for
+only part of a block keeps the block's ratio near its duty, below TONE_TH, while it
 still drags every channel's mean, which is why the test also runs on
 sub-blocks. Near DC or fs/2 the channel means
 rotate slowly, which drags the offset loop as well as hiding skew, so every
@@ -432,7 +482,7 @@ Loops
 
 ``tic_loop`` is described in :doc:`loop`. It starts in the cycle after a
 window is judged eligible and writes its result into the shadow bank within
-512 cycles. The start is timed from the window start in :doc:`interface`.
+512 cycles, or within 1,200 cycles at a run that ends an estimator epoch. The start is timed from the window start in :doc:`interface`.
 
 Differentiator
 --------------

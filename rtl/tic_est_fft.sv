@@ -415,6 +415,13 @@ module tic_est_fft
     end
   end
 
+  // a busy flag that falls out of reset ends no run
+  logic out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    out_of_reset_r <= i_rst_n;
+  end
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
 
@@ -428,7 +435,9 @@ module tic_est_fft
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bin_valid |-> !bin_seen_r[o_bin_idx]);
 
   a_bins_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(o_busy) |-> &bin_seen_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_reset_r && $fell(
+      o_busy
+  ) |-> &bin_seen_r);
 
   logic in_stage;
 

@@ -749,6 +749,13 @@ module tic_loop_solve
   assign o_update = update_r;
 
 `ifndef SYNTHESIS
+  // a busy flag that falls out of reset ends no run
+  logic out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    out_of_reset_r <= i_rst_n;
+  end
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
 
@@ -762,7 +769,9 @@ module tic_loop_solve
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !o_busy && $past(o_busy));
 
   a_run_ends_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(o_busy) |-> o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_reset_r && $fell(
+      o_busy
+  ) |-> o_done);
 
   a_read_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sum_rd |-> o_busy);
