@@ -291,7 +291,11 @@ TIC_TEST(est_short_window_runs, TIC_CFG_SMALL) {
   adc.randomize(kOffsetRange, kGainRange, kSkewRange);
   adc.add_tone(random_tone(tb), tone_amplitude(tb.data_w()), 0.3);
   AdcSource src(tb, adc);
-  est_cold_start(tb, 12);
+  // epochs of two blocks, so that several runs solve within the windows checked
+  EstSettings est;
+  est.est_log2 = 1;
+  est.est_cold_log2 = 1;
+  est_cold_start(tb, 12, &est);
   int checked = 0;
   uint32_t last_epoch = 0;
   size_t runs_seen = 0;
@@ -426,13 +430,13 @@ TIC_TEST(est_drop_rules, TIC_ALL) {
             static_cast<unsigned long long>(gated_completions));
   src.gate = nullptr;
 
-  // a tone at fs/8 is judged blind in every qualifier block
+  // silence fails the block test of every qualifier block while the sub-block tests, floored,
+  // gate no word (a tone at k fs / NUM_CH would gate its words first)
   tb.step(4 * window);
   const uint64_t completions1 = env.spectral.completions;
   const uint32_t drop2 = est_read(tb, TIC_REG_EST_DROP);
   const uint64_t blind0 = env.spectral.drop_reason[1];
   adc.clear_signal();
-  adc.add_tone(0.125, tone_amplitude(tb.data_w()), 0.1);
   adc.commit();
   tb.step(6 * window);
   check_counters(tb, env, "blind");
