@@ -97,7 +97,9 @@ unsigned StatsModel::judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_wo
   if (ovr_words > ovr_limit()) reasons |= est::kBrOvr;
   if (pb < static_cast<i128>(cfg.pow_min) * nb * num_ch_) reasons |= est::kBrSilence;
   if (m2 * 65536 > static_cast<i128>(cfg.tone_th) * nb * pb) reasons |= est::kBrToneDc;
-  if (a2 * 65536 > static_cast<i128>(cfg.tone_th) * nb * pb) reasons |= est::kBrToneAlt;
+  // alternating tones are left to the spectral estimator above NUM_CH 4
+  if (num_ch_ == 4 && a2 * 65536 > static_cast<i128>(cfg.tone_th) * nb * pb)
+    reasons |= est::kBrToneAlt;
   if (xb * 65536 > static_cast<i128>(cfg.rho_dc_th) * pb) reasons |= est::kBrRhoDc;
   if (-xb * 65536 > static_cast<i128>(cfg.rho_nyq_th) * pb) reasons |= est::kBrRhoNyq;
   return reasons;
@@ -115,7 +117,7 @@ unsigned StatsModel::sub_block_tones(const int64_t* s, const int64_t* alt, int64
   const i128 limit = static_cast<i128>(tone_th) * mag * mag;
   unsigned reasons = 0;
   if (num_ch_ * ms * 32768 > limit) reasons |= est::kBrToneDc;
-  if (num_ch_ * as * 32768 > limit) reasons |= est::kBrToneAlt;
+  if (num_ch_ == 4 && num_ch_ * as * 32768 > limit) reasons |= est::kBrToneAlt;
   return reasons;
 }
 

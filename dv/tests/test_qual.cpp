@@ -134,7 +134,9 @@ TIC_TEST(qual_sub_block_gating, TIC_ALL) {
          static_cast<unsigned long long>(floored), static_cast<unsigned long long>(tone_gated),
          static_cast<unsigned long long>(on_words),
          static_cast<unsigned long long>(passed_with_gating));
-  TIC_CHECK(tripped_dc > 0 && tripped_alt > 0 && floored > 0,
+  // the alternating test trips only at NUM_CH 4; above it the bursts are left to the estimator
+  const bool alt_ok = nc == 4 ? tripped_alt > 0 : tripped_alt == 0;
+  TIC_CHECK(tripped_dc > 0 && alt_ok && floored > 0,
             "stimulus: %llu sub-blocks tripped as DC-class, %llu as alternating, %llu tones "
             "under the power floor",
             static_cast<unsigned long long>(tripped_dc),

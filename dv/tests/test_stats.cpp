@@ -256,8 +256,10 @@ TIC_TEST(stats_snapshot, TIC_ALL) {
   }
   TIC_CHECK(env.errors == 0, "%u model checks failed in the observer", env.errors);
 
-  // the stimulus must have reached every block test and most window tests
-  TIC_CHECK(blk_seen == 0x7F, "block reasons seen 0x%02x, stimulus misses some", blk_seen);
+  // the stimulus must have reached every block test and most window tests; the alternating
+  // test trips only at NUM_CH 4
+  const unsigned blk_want = tb.num_ch() == 4 ? 0x7Fu : 0x7Fu & ~est::kBrToneAlt;
+  TIC_CHECK(blk_seen == blk_want, "block reasons seen 0x%02x, expected 0x%02x", blk_seen, blk_want);
   const unsigned win_want = est::kWrFill | est::kWrGate | est::kWrBypass | est::kWrNotTracking |
                             est::kWrApply;
   TIC_CHECK((win_seen & win_want) == win_want, "window reasons seen 0x%02x", win_seen);
