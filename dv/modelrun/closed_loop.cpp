@@ -27,7 +27,7 @@ struct Options {
   double noise_lo = 0.0;
   double noise_hi = 0.0;
   double tone = 0.0;
-  double tone2 = 0.0;
+  int tones = 200;  // sinusoids of a noise band
   uint64_t samples = uint64_t{1} << 24;
   uint64_t completion = 0;  // 0 keeps the model's 4,160
   int kg_cold = -1, ks_cold = -1, n_cold = -1, kg = -1, ks = -1, ko = -1;
@@ -347,6 +347,7 @@ int main(int argc, char** argv) {
     else if (a == "--win-log2") o.win_log2 = std::stoul(next());
     else if (a == "--noise") std::sscanf(next().c_str(), "%lf,%lf", &o.noise_lo, &o.noise_hi);
     else if (a == "--tone") o.tone = std::stod(next());
+    else if (a == "--tones") o.tones = std::stoi(next());
     else if (a == "--samples") o.samples = std::stoull(next());
     else if (a == "--completion") o.completion = std::stoull(next());
     else if (a == "--kg-cold") o.kg_cold = std::stoi(next());
@@ -376,7 +377,7 @@ int main(int argc, char** argv) {
   if (o.tone > 0.0)
     adc.add_tone(o.tone, amp, 0.3);
   else
-    adc.add_noise_band(o.noise_lo, o.noise_hi, 0.25, 200);
+    adc.add_noise_band(o.noise_lo, o.noise_hi, 0.25, o.tones);
   adc.commit();
 
   lp.idle(4, false);

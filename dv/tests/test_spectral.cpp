@@ -91,6 +91,7 @@ double probe_worst(Tb& tb, AdcModel& adc, const std::vector<double>& freqs, cons
     tb.step(64);
     const SpurResult s = spur_now(tb, f0, name);
     TIC_CHECK(s.ok, "%s: probe %.4f gave no spur figure", name.c_str(), f0);
+    std::printf("  probe %.6f: %s\n", f0, s.line.c_str());
     worst = std::max(worst, s.worst_dbfs);
   }
   return worst;
