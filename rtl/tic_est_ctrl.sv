@@ -66,7 +66,6 @@ module tic_est_ctrl
   localparam int COMPLETE_COUNT = COMPLETE_SLOTS % (1 << COUNT_W);
   localparam int WINDOW_GRID = 1024;
   localparam int FIRST_BLOCKS = 16;
-  localparam int FIRST_CNT_W = 5;
 
   if (!(NUM_CH == 4 || NUM_CH == 8 || NUM_CH == 16)) begin : g_bad_num_ch
     $error("NUM_CH must be 4, 8 or 16");
@@ -285,21 +284,21 @@ module tic_est_ctrl
   end
 
   // epochs
-  logic [  EST_CNT_W-1:0] win_cnt_r;
-  logic [  EST_CNT_W-1:0] epoch_cnt_r;
-  logic [  EST_CNT_W-1:0] epoch_base;
-  logic [    EST_CNT_W:0] epoch_after;
-  logic [FIRST_CNT_W-1:0] first_cnt_r;
-  logic                   clear_pending_r;
-  logic [ EST_LOG2_W-1:0] end_log2;
-  logic                   full;
-  logic                   first_end;
+  logic [ EST_CNT_W-1:0] win_cnt_r;
+  logic [ EST_CNT_W-1:0] epoch_cnt_r;
+  logic [ EST_CNT_W-1:0] epoch_base;
+  logic [   EST_CNT_W:0] epoch_after;
+  logic [ EST_CNT_W-1:0] first_cnt_r;
+  logic                  clear_pending_r;
+  logic [EST_LOG2_W-1:0] end_log2;
+  logic                  full;
+  logic                  first_end;
 
   assign epoch_base  = clear_pending_r ? '0 : epoch_cnt_r;
   assign epoch_after = (EST_CNT_W + 1)'(epoch_base) + (EST_CNT_W + 1)'(win_cnt_r);
   assign end_log2    = i_cold ? i_est_cold_log2 : i_est_log2;
   assign full        = (epoch_after >> end_log2) != '0;
-  assign first_end   = first_r & (first_cnt_r >= FIRST_CNT_W'(FIRST_BLOCKS));
+  assign first_end   = first_r & (first_cnt_r >= EST_CNT_W'(FIRST_BLOCKS));
   assign o_epoch_end = i_verdict_valid & i_eligible & ~first_r & full;
   assign epoch_end   = (i_verdict_valid & first_end) | o_epoch_end;
 
@@ -312,7 +311,8 @@ module tic_est_ctrl
       clear_pending_r <= 1'b0;
       o_epoch_count   <= '0;
     end else begin
-      if (i_xspec_done && o_p_add && first_r && first_cnt_r < FIRST_CNT_W'(FIRST_BLOCKS)) begin
+      // every block added to P counts, the first epoch ends at a verdict from the 16th
+      if (i_xspec_done && o_p_add && first_r && first_cnt_r != '1) begin
         first_cnt_r <= first_cnt_r + 1'b1;
       end
       if (used && !first_r) begin
@@ -368,7 +368,7 @@ module tic_est_ctrl
     end
   end
 
-  assign o_used = first_r ? EST_CNT_W'(first_cnt_r) : epoch_cnt_r;
+  assign o_used = first_r ? first_cnt_r : epoch_cnt_r;
 
   // window and epoch sums
   logic fold_busy;

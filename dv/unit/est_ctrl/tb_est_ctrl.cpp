@@ -149,6 +149,7 @@ class Reference {
   long folded_total = 0;
   long captures = 0;
   long off_grid_captures = 0;
+  uint32_t first_count_max = 0;
   long paused_starts = 0;
   long loop_epochs = 0;
   long first_epoch_end = -1;
@@ -219,7 +220,8 @@ class Reference {
       blocks_[pass_ent_].passed = true;
       std::copy(in.sums, in.sums + kN, held_);
       held_exp_ = in.exp;
-      if (first_ && p_add && first_cnt_ < kFirstBlocks) ++first_cnt_;
+      if (first_ && p_add && first_cnt_ < 65535) ++first_cnt_;
+      if (first_) first_count_max = std::max(first_count_max, first_cnt_);
     }
 
     // pass start of the block captured one period earlier
@@ -659,6 +661,7 @@ int main(int argc, char** argv) {
       t.need(r.first_epoch_end >= 0, "the first epoch ends");
       t.need(r.loop_epochs >= 3, "later epochs end and reach the loop");
       t.need(r.captures > 0 && r.off_grid_captures == 0, "captures start at slot count 512");
+      t.need(r.first_count_max > 16, "blocks added to P after the 16th are counted");
       t.need(r.drops == r.reasons[kGap] + r.reasons[kEpoch], "only gap and epoch drops");
       t.need(r.folded_total > 0, "blocks are folded");
       return true;

@@ -39,11 +39,11 @@ constexpr uint64_t kBudget = 512;
 int run_cycles() {
   switch (kNumCh) {
     case 4:
-      return 138;
+      return 53;
     case 8:
-      return 173;
+      return 65;
     default:
-      return 261;
+      return 89;
   }
 }
 
@@ -95,6 +95,11 @@ class Bench {
     dut_->i_rst_n = 0;
     dut_->i_verdict_valid = 0;
     dut_->i_eligible = 0;
+    // window runs only: no epoch end, no schedule restart, no sums to read
+    dut_->i_epoch_end = 0;
+    dut_->i_cold_restart = 0;
+    dut_->i_override = 0;
+    dut_->i_sum_data = 0;
     dut_->eval();
     reset();
   }
@@ -116,7 +121,6 @@ class Bench {
     for (int c = 0; c < kNumCh; ++c) {
       put_bits(dut_->i_snap_s1, c * kAccW, kAccW, static_cast<uint64_t>(j.snap.sums.s1[c]));
       put_bits(dut_->i_snap_s2, c * kAccW, kAccW, static_cast<uint64_t>(j.snap.sums.s2[c]));
-      put_bits(dut_->i_snap_x, c * kAccW, kAccW, static_cast<uint64_t>(j.snap.sums.x[c]));
       set_state(dut_->i_state_off, c, kOffW, j.state.off[c]);
       set_state(dut_->i_state_gain, c, kGainW, j.state.gain[c]);
       set_state(dut_->i_state_skew, c, kSkewW, j.state.skew[c]);
@@ -285,6 +289,8 @@ class Bench {
     field(16, cfg.conv_gain);
     field(16, cfg.conv_skew);
     field(8, cfg.conv_windows);
+    dut_->i_est_cfg = (cfg.hold_log2 << 24) | (cfg.kg_cold << 20) | (cfg.ks_cold << 16) |
+                      (cfg.n_cold << 8) | cfg.conv_epochs;
   }
 
   std::mt19937_64 rng_;
@@ -486,6 +492,8 @@ void test_converge(Bench& b) {
   j.state = CoefBank();
   j.cfg = default_cfg();
   j.cfg.conv_windows = 3;
+  // window runs never update gain and skew, so CONVERGED is judged on the offset alone
+  j.enables = 1;
   bool seen = false;
   for (int i = 0; i < 270; ++i) {
     LoopRun r;
@@ -532,6 +540,7 @@ void test_closed(Bench& b) {
   }
   Job j;
   j.cfg = default_cfg();
+  j.enables = 1;
   const double f = 0.1 + 0.25 * uni(r);
   const double w = 2.0 * M_PI * f;
   const double lsb_s = std::ldexp(1.0, 13 - kDataW);
