@@ -20,18 +20,6 @@ constexpr int64_t kHoldOff = 82;
 constexpr int64_t kHoldGain = 157;
 constexpr int64_t kHoldSkew = 13;
 
-// cycles from o_loop_start to o_loop_done
-uint64_t loop_run_cycles(int num_ch) {
-  switch (num_ch) {
-    case 4:
-      return 138;
-    case 8:
-      return 173;
-    default:
-      return 261;
-  }
-}
-
 // steps to the next window start; the cycle about to be driven starts it
 uint64_t next_window(Tb& tb, EstEnv& env) {
   tb.step();
@@ -550,12 +538,12 @@ void override_mean_shift(Tb& tb) {
   const double shift = 2.0 - 2.0 / nc;
   const int32_t gain_fg = static_cast<int32_t>(std::lround(1.1667 * TIC_GAIN_CLAMP / shift));
   const int32_t skew_fg = static_cast<int32_t>(std::lround(1.4 * TIC_SKEW_CLAMP / shift));
-  // small gain and skew steps from the first update keep its result close to the
+  // the smallest gain and skew steps from the first update keep its result close to the
   // mean-shifted foreground
   tb.reset(4);
   LoopCfg cfg = spec_loop_cfg(tb.data_w());
-  cfg.kg = 8;
-  cfg.ks = 8;
+  cfg.kg = 15;
+  cfg.ks = 15;
   write_loop_cfg(tb, cfg);
   short_epochs(tb, 1, 0, conv_epochs_of(kEstSchedReset));
   for (int c = 0; c < nc; ++c) {

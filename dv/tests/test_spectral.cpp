@@ -299,13 +299,15 @@ TIC_TEST(est_short_window_runs, TIC_CFG_SMALL) {
   int checked = 0;
   uint32_t last_epoch = 0;
   size_t runs_seen = 0;
+  bool run_before = false;
   for (int w = 0; w < windows; ++w) {
     to_fraction(tb, env, 0.5);
     const uint32_t epoch = est_read(tb, TIC_REG_EPOCH);
-    // a run started on the verdict of this window swaps in at the next start
     TIC_CHECK(epoch == env.coef.epoch, "window %d: EPOCH %u, model %u", w, epoch, env.coef.epoch);
-    if (env.runs.size() != runs_seen && epoch == last_epoch)
-      TIC_CHECK(false, "window %d: a loop run did not swap in", w);
+    // a run on the verdict early in the window before swapped in at this window's start
+    if (run_before && epoch == last_epoch)
+      TIC_CHECK(false, "window %d: the loop run of the window before did not swap in", w);
+    run_before = env.runs.size() != runs_seen;
     runs_seen = env.runs.size();
     last_epoch = epoch;
     ++checked;
@@ -398,7 +400,7 @@ TIC_TEST(est_counters, TIC_ALL) {
 }
 
 // gated words and blind blocks drop every block they touch: with one invalid word in every
-// 2,048 slots, or a tone on its own images, EST_DROP counts every completion and EST_USED stays
+// 16 slots, or every qualifier block silent, EST_DROP counts every completion
 TIC_TEST(est_drop_rules, TIC_ALL) {
   const unsigned win_log2 = 14;
   const uint64_t window = tb.window_cycles(win_log2);
@@ -430,14 +432,13 @@ TIC_TEST(est_drop_rules, TIC_ALL) {
             static_cast<unsigned long long>(gated_completions));
   src.gate = nullptr;
 
-  // silence fails the block test of every qualifier block while the sub-block tests, floored,
-  // gate no word (a tone at k fs / NUM_CH would gate its words first)
+  // POW_MIN at its largest fails the silence test of every qualifier block while it floors
+  // every sub-block test, so no word is gated (a tone at k fs / NUM_CH would gate its words)
   tb.step(4 * window);
   const uint64_t completions1 = env.spectral.completions;
   const uint32_t drop2 = est_read(tb, TIC_REG_EST_DROP);
   const uint64_t blind0 = env.spectral.drop_reason[1];
-  adc.clear_signal();
-  adc.commit();
+  est_write(tb, TIC_REG_POW_MIN, 0xFFFFFF);
   tb.step(6 * window);
   check_counters(tb, env, "blind");
   const uint64_t blind_completions = env.spectral.completions - completions1;
