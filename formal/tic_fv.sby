@@ -13,10 +13,10 @@ timeout 1800
 abc pdr
 
 [script]
-latency: read_slang -D FV_LATENCY -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
-spacing: read_slang -D FV_SPACING -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
-swap: read_slang -D FV_SWAP -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
-swap_window: read_slang -D FV_SWAP -D FV_WSTART_FREE -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
+latency: read_slang -D FV_LATENCY -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f macro_stubs.sv -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
+spacing: read_slang -D FV_SPACING -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f macro_stubs.sv -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
+swap: read_slang -D FV_SWAP -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f macro_stubs.sv -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
+swap_window: read_slang -D FV_SWAP -D FV_WSTART_FREE -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f macro_stubs.sv -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
 regs: read_slang -D FORMAL -D SYNTHESIS rtl/tic_pkg.sv rtl/tic_regs.sv formal/tic_fv_regs.sv --top tic_fv_regs
 regs: prep -top tic_fv_regs
 ~regs: hierarchy -top tic_fv_top
@@ -27,6 +27,7 @@ memory_map
 
 [files]
 rtl ../rtl
+macro_stubs.sv ../dv/unit/est_fft/macro_stubs.sv
 formal/tic_fv.f tic_fv.f
 formal/tic_fv_latency.sv tic_fv_latency.sv
 formal/tic_fv_swap_coef.sv tic_fv_swap_coef.sv
