@@ -71,7 +71,7 @@ test:
 coef:
 	$(PYTHON) scripts/gen_diff_coef.py
 
-# double-precision closed loop of the release estimator and the whitened candidates
+# double-precision closed loop of the spectral gain and skew estimator on the block timeline
 study:
 	$(MAKE) -C dv/study run
 

@@ -1,24 +1,22 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD_DIR ?= $(ROOT)/build/study
-SET ?= compare
-SEEDS ?= 1
-JOBS ?= 3
-BUILDS ?= 4
+SET ?= chosen
+SEEDS ?= 3
+JOBS ?= 4
+BUILDS ?= 3
 GROUPS ?=
-MODEL ?=
+CACHE ?=
 
-SRCS := $(ROOT)/dv/study/study.cpp $(ROOT)/dv/study/tic_model_whiten.cpp $(ROOT)/dv/tb/adc_model.cpp
+SRCS := $(ROOT)/dv/study/study.cpp $(ROOT)/dv/study/tic_model_spectral.cpp $(ROOT)/dv/tb/adc_model.cpp
 CXXFLAGS := -O2 -std=c++17 -Wall -Wextra -pthread -I$(ROOT)/dv/tb -I$(ROOT)/dv/model -I$(ROOT)/dv/study
 
-.PHONY: all run sens
+.PHONY: all run
 all: $(BUILD_DIR)/study
 
-$(BUILD_DIR)/study: $(SRCS) $(ROOT)/dv/study/tic_model_whiten.h
+$(BUILD_DIR)/study: $(SRCS) $(ROOT)/dv/study/tic_model_spectral.h
 	mkdir -p $(BUILD_DIR)
 	g++ $(CXXFLAGS) -o $@ $(SRCS)
 
+# CACHE names a folder that keeps the converter codes of each case between runs
 run: $(BUILD_DIR)/study
-	$(BUILD_DIR)/study $(SET) $(SEEDS) $(JOBS) $(BUILDS) $(GROUPS)
-
-sens: $(BUILD_DIR)/study
-	$(BUILD_DIR)/study sens $(MODEL)
+	$(if $(CACHE),mkdir -p $(CACHE) &&) STUDY_CACHE=$(CACHE) $(BUILD_DIR)/study $(SET) $(SEEDS) $(JOBS) $(BUILDS) "$(GROUPS)"

@@ -1,0 +1,181 @@
+#ifndef TIC_MODEL_SPECTRAL_H
+#define TIC_MODEL_SPECTRAL_H
+
+#include <complex>
+#include <cstdint>
+#include <vector>
+
+namespace tic {
+
+namespace spectral {
+
+constexpr int kLanes = 16;
+constexpr int kMaxCh = 16;
+constexpr int kBlock = 512;
+constexpr int kHalf = kBlock / 2;
+
+enum Window {
+  kBlackman = 0,
+  kBlackmanHarris = 1,
+};
+
+struct Config {
+  int num_ch = 8;
+  int data_w = 12;
+  int diff_taps = 15;
+  int win_log2 = 12;
+
+  // spectral path
+  int window = kBlackman;
+  int mask = 4;
+  int floor_log2 = 16;
+  double hold_th = 1.0 / 64;
+  // also mask, per mode, the bins whose image falls on their own mirror
+  bool mirror_mask = false;
+  // hold a mode whose mirror bins carry a coherent line, with those bins masked
+  bool mirror_hold = false;
+
+  // timeline in word clocks
+  int slot = 2048;
+  int slot_phase = 512;
+  int pause = 10000;
+  int first_log2 = 4;
+
+  // epochs and steps
+  int est_log2 = 7;
+  int est_cold_log2 = 5;
+  int cold_epochs = 4;
+  int kg_cold = 0;
+  int ks_cold = 0;
+  int kg = 1;
+  int ks = 1;
+  int ko = 4;
+};
+
+struct Mismatch {
+  double offset[kMaxCh] = {};  // lsb
+  double gain[kMaxCh] = {};    // fraction
+  double skew[kMaxCh] = {};    // sample periods, positive is late
+};
+
+struct Coef {
+  double offset[kMaxCh] = {};
+  double gain[kMaxCh] = {};
+  double skew[kMaxCh] = {};
+};
+
+struct Counts {
+  uint64_t captured = 0;
+  uint64_t paused = 0;
+  uint64_t used = 0;
+  uint64_t dropped = 0;
+  uint64_t epochs = 0;
+  uint64_t updates = 0;
+  uint64_t held = 0;
+};
+
+class Loop {
+ public:
+  explicit Loop(const Config& cfg);
+
+  // one window of raw codes, the whole run in codes with at least one word past its end
+  void run_window(const std::vector<int16_t>& codes);
+
+  // the set that corrected the last window run
+  const Coef& active() const { return set_cur_; }
+  uint64_t windows() const { return windows_; }
+  uint64_t window_samples() const { return window_words_ * kLanes; }
+  const Counts& counts() const { return counts_; }
+  // channel estimates of the last solve, before the step
+  const double* gain_estimate() const { return gain_est_; }
+  const double* skew_estimate() const { return skew_est_; }
+  // modes held at the last solve, bit k - 1 for mode k
+  uint32_t held_mask() const { return held_mask_; }
+
+ private:
+  struct Block {
+    uint64_t capture = 0;
+    uint64_t complete = 0;
+    bool weighted = false;
+    std::vector<double> power;
+    std::complex<double> u[kMaxCh / 2 + 1];
+    std::complex<double> v[kMaxCh / 2 + 1];
+    double s[kMaxCh / 2 + 1][3];
+    std::complex<double> mirror_u[kMaxCh / 2 + 1];
+    double mirror_s[kMaxCh / 2 + 1];
+  };
+
+  void verdict(uint64_t time);
+  void solve(Coef& next, int kg, int ks);
+  void correct(const std::vector<int16_t>& codes);
+  void capture(uint64_t time, uint64_t first_sample);
+  const Coef& set_of(int64_t n) const;
+
+  Config cfg_;
+  int half_ = 0;
+  double h_[12] = {};
+  double scale_ = 1.0;
+  uint64_t window_words_ = 0;
+  uint64_t verdict_delay_ = 0;
+  uint64_t windows_ = 0;
+
+  // coefficient sets of the previous, current and next window
+  Coef set_prev_;
+  Coef set_cur_;
+  Coef set_next_;
+  bool next_moves_ = false;
+
+  // window statistics
+  std::vector<int16_t> s_;
+  double s1_[kMaxCh] = {};
+  double s1_last_[kMaxCh] = {};
+  uint64_t count_last_ = 0;
+
+  // spectral path
+  std::vector<double> taper_;
+  std::vector<bool> masked_;
+  std::vector<double> r_;
+  std::vector<double> r_next_;
+  bool have_r_ = false;
+  bool have_r_next_ = false;
+  uint64_t r_time_ = 0;
+  uint64_t pause_start_ = 0;
+  uint64_t pause_end_ = 0;
+  uint64_t valid_from_ = 0;
+  uint64_t next_slot_ = 0;
+  std::vector<Block> flight_;
+
+  // epoch sums
+  std::vector<double> power_;
+  std::complex<double> u_[kMaxCh / 2 + 1];
+  std::complex<double> v_[kMaxCh / 2 + 1];
+  double sums_[kMaxCh / 2 + 1][3] = {};
+  std::complex<double> mirror_u_[kMaxCh / 2 + 1];
+  double mirror_s_[kMaxCh / 2 + 1] = {};
+  uint64_t epoch_blocks_ = 0;
+  uint64_t epoch_ = 0;
+
+  Counts counts_;
+  double gain_est_[kMaxCh] = {};
+  double skew_est_[kMaxCh] = {};
+  uint32_t held_mask_ = 0;
+};
+
+// differentiator gain H(w) / w at f cycles per sample, taps of the table
+double diff_response(int diff_taps, double f);
+
+// worst image in dBFS of a tone of amplitude amp (fraction of full scale) at f,
+// and of the offset spurs, from the residual mismatch
+double image_dbfs(const Mismatch& truth, const Coef& coef, int num_ch, int diff_taps, double f,
+                  double amp);
+// worst output line of a tone at f with its phase at sample 0, lines that fall on one
+// frequency summed and those on the tone itself left out
+double tone_spur_dbfs(const Mismatch& truth, const Coef& coef, int num_ch, int diff_taps, double f,
+                      double amp, double phase);
+double offset_dbfs(const Mismatch& truth, const Coef& coef, int num_ch, int data_w);
+
+}  // namespace spectral
+
+}  // namespace tic
+
+#endif

@@ -62,7 +62,7 @@ make coef       # regenerates the differentiator table and prints its errors
 make synth      # ASAP7 synthesis and timing at 3.0 ns, default and largest build
 make pnr        # ASAP7 layout unit by unit
 make gates      # the synthesized default build in Icarus from unknown state, after its vectors through the RTL
-make study      # double-precision closed loop of the release and whitened estimators
+make study      # double-precision closed loop of the spectral gain and skew estimator
 ```
 
 The CI builds are the default (8, 12, 15), the smallest (4, 10, 7) and the
