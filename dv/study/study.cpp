@@ -244,7 +244,7 @@ std::vector<Case> grid(const std::vector<Build>& builds, const std::vector<uint6
 
 sp::Config chosen() {
   sp::Config c;
-  c.mask = 3;
+  c.mask = 2;
   c.floor_log2 = 16;
   c.hold_th = 1.0 / 64;
   c.mirror_hold = true;
@@ -263,7 +263,8 @@ std::vector<Candidate> candidates(const std::string& set) {
   out.push_back({"chosen", base});
   auto add = [&](const std::string& name, const sp::Config& c) { out.push_back({name, c}); };
   sp::Config c;
-  if (set == "chosen") {
+  if (set == "chosen") return out;
+  if (set == "compare") {
     // the hold on the determinant alone, and the slower block rate
     c = base;
     c.mirror_hold = false;
@@ -307,7 +308,7 @@ std::vector<Candidate> candidates(const std::string& set) {
     return out;
   }
   if (set == "spectral") {
-    for (int m : {2, 4}) {
+    for (int m : {3, 4}) {
       c = base;
       c.mask = m;
       add("mask" + std::to_string(m), c);
@@ -326,7 +327,6 @@ std::vector<Candidate> candidates(const std::string& set) {
     c.window = sp::kBlackmanHarris;
     add("bharris", c);
     c = base;
-    c.mirror_hold = false;
     c.mirror_mask = true;
     add("mirrormask", c);
     return out;

@@ -303,13 +303,11 @@ void Loop::capture(uint64_t time, uint64_t first_sample) {
         const int g = (f + shift) % kBlock;
         // the image of these bins falls on their own mirror, where a coherent tone leaves
         // conj(Y)^2 that the fit would read as a gain and skew error
-        if (cfg_.mirror_mask || cfg_.mirror_hold) {
-          const int e = (2 * f + shift) % kBlock;
-          if (std::min(e, kBlock - e) <= 2 * cfg_.mask) {
-            mirror_c += r_[g] * y[g] * std::conj(y[f]);
-            mirror_p += r_[g] * power[f];
-            continue;
-          }
+        const int e = (2 * f + shift) % kBlock;
+        if (std::min(e, kBlock - e) <= 2 * cfg_.mask) {
+          mirror_c += r_[g] * y[g] * std::conj(y[f]);
+          mirror_p += r_[g] * power[f];
+          if (cfg_.mirror_mask) continue;
         }
         const double nu = f < kHalf ? f : f - kBlock;
         const double w = r_[g];

@@ -27,22 +27,22 @@ struct Config {
 
   // spectral path
   int window = kBlackman;
-  int mask = 4;
+  int mask = 2;
   int floor_log2 = 16;
   double hold_th = 1.0 / 64;
   // also mask, per mode, the bins whose image falls on their own mirror
   bool mirror_mask = false;
-  // hold a mode whose mirror bins carry a coherent line, with those bins masked
-  bool mirror_hold = false;
+  // hold a mode whose mirror bins carry a coherent line
+  bool mirror_hold = true;
 
   // timeline in word clocks
-  int slot = 2048;
+  int slot = 1024;
   int slot_phase = 512;
   int pause = 10000;
   int first_log2 = 4;
 
   // epochs and steps
-  int est_log2 = 7;
+  int est_log2 = 5;
   int est_cold_log2 = 5;
   int cold_epochs = 4;
   int kg_cold = 0;
