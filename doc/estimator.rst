@@ -455,6 +455,58 @@ epoch the count of blocks added to ``P``. EST_DROP counts dropped blocks and
 stops at ``2^32 - 1``. EST_HELD holds the held-mode mask of the last run that
 ended an epoch, bit ``k - 1`` for mode ``k``.
 
+Parameters
+----------
+
+The reset values come from the double-precision closed loop of ``make study``,
+which runs this estimator on the block's timeline with an ideal corrector, the
+capture offset, the short first epoch, the pause for the weights and the swap
+delay, from cold starts within 2^24 aggregate samples, seeds 1 to 3. The block
+is built with the values in the first column. The study's own choice, which
+the block does not have yet, is in the second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - In the block
+     - Chosen by the study
+   * - capture period
+     - 2,048 word slots
+     - 1,024 word slots
+   * - ``MASK``
+     - 3
+     - 2
+   * - EST_LOG2, EST_COLD_LOG2, N_COLD
+     - 7, 5, 4
+     - 5, 5, 4
+   * - KG_COLD, KS_COLD, then STEP's KG, KS
+     - 0, 0, then 1, 1
+     - 0, 0, then 1, 1
+   * - FLOOR_LOG2, HOLD_LOG2
+     - 16, 6
+     - 16, 6
+   * - window
+     - Blackman
+     - Blackman
+
+With the study's choice the worst figures per group at (8, 12, 15) over the
+three seeds are -71.1 dBFS for noise over the four wide bands (-71.9 over
+0.02 to 0.40 fs), -84.1 to -92.1 dBFS in band for the noise of width fs/16,
+fs/64 and fs/256 at 0.05 to 0.37 fs, -82.2 dBFS for tones drawn over the band,
+and -63.3 dBFS for drift on noise over 0.02 to 0.40 fs (use case 3 wants
+-66). At (16, 14, 23) the wide bands reach -73.8 dBFS. At (4, 10, 7) the 7-tap
+differentiator limits skew to the frequencies where the loop converged, and
+wide bands stay at -56 to -59 dBFS. EST_LOG2 7 misses drift by about 12 dB in
+the study at 1,024 slots.
+
+Tones whose images share bins (exact fs/16 at ``NUM_CH`` 8, odd multiples of
+fs/32 at 16) need steps of at most 1/2, because a full step flips a line that
+two modes share. Even then the mode whose shift is twice the tone frequency
+sees the tone's own product, which does not average, as a 5 to 8% error, and
+the worst of these tones stays at -61.7 dBFS (``NUM_CH`` 8) and -53.7 dBFS
+(16). A joint solve of the modes that share bins was not modelled.
+
 Units
 -----
 
