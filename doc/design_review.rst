@@ -45,13 +45,11 @@ First review
    * - DR-4 broadband self-noise
      - Noise over 0.02 to 0.40 fs leaves skew images of about -64 to -70 dBFS
        even after an ideal average of 2^24 samples.
-     - serious, open
-     - None in this design. The figures are measured and listed as known
-       issues. The redesign driven by whitened image power was run in the
-       double-precision model in two forms and met the target in neither (see
-       the estimator redesign below).
-     - ``converge_noise_bands``, ``converge_noise_cold``,
-       ``converge_noise_cold_sched`` (perf), ``make study``
+     - serious, redesigned
+     - Gain and skew now come from the cross-spectrum of 512-sample FFT
+       blocks (spectral estimator below). The power and adjacent-correlation
+       estimator and the whitened redesign are gone.
+     - ``est_grid_wide``, ``est_grid_fs16`` (perf), ``make study``
    * - DR-5 near-DC offset drift
      - A tone at 10^-4 fs moved the offsets by 3.4 to 9.3 LSB because the
        near-DC test froze only skew.
@@ -155,7 +153,8 @@ Second review
 Estimator redesign
 ------------------
 
-The redesign estimates gain and skew from the gradient of whitened image
+This redesign was not adopted, and its model has left ``dv/study``; the figures
+below were measured before that. It estimated gain and skew from the gradient of whitened image
 power: probe samples filtered by a symmetric weighting filter fitted to the
 output spectrum by Levinson-Durbin, with a step schedule. Before its RTL was
 adopted it was run closed-loop in the double-precision model of
@@ -222,12 +221,12 @@ DR-13 concerns the qualifier and is fixed.
    * - DR-11 loop noise against the estimator budget
      - A fixed step that removes a -31 dBFS cold-start image in about 100
        windows carries about 11 dB more noise than a one-shot estimate.
-     - serious
-     - A step schedule was modelled with the redesign, which is not adopted.
-     - ``make study``
+     - serious, withdrawn with the whitened estimator
+     - None. The spectral estimator has a step schedule of its own (DR-18).
+     - not applicable
    * - DR-12 lag sums saturate at long windows
      - R_0 over 2^24 samples per channel at NUM_CH 16 passes 2^47.
-     - serious
+     - serious, withdrawn with the whitened estimator
      - None in the block, which has no lag sums.
      - not applicable
    * - DR-13 pulsed tone at k fs/NUM_CH
@@ -246,12 +245,14 @@ DR-13 concerns the qualifier and is fixed.
      - A cold start on a tone at 3 fs/16 at NUM_CH 8 is frozen by the
        alternating test.
      - serious
-     - None. The release estimator cannot see every mode of such a tone, so
-       the tones stay blind at every NUM_CH (known issue).
-     - ``hold_all``
+     - The alternating tone tests (block and sub-block) run at NUM_CH 4 only.
+       At NUM_CH 8 and 16 such tones reach the spectral estimator, which sees
+       every mode of their images except where they share bins (DR-20).
+     - ``qual_sub_block_gating``, ``stats_snapshot``, ``est_exact_tones``
+       (perf, not run)
    * - DR-15 normaliser from a different w
      - An update normalised with a newer w than its sums were made with.
-     - moderate
+     - moderate, withdrawn with the whitened estimator
      - None in the block, which has no weighting filter.
      - not applicable
    * - DR-16 clipping cold start at DATA_W 10
@@ -268,9 +269,75 @@ DR-13 concerns the qualifier and is fixed.
      - run, outcome listed
    * - DR-17 probe counts under gating
      - Gating leaves probe counts unequal across channels.
-     - minor
+     - minor, withdrawn with the whitened estimator
      - None in the block, which has no probe samples.
      - not applicable
+
+Spectral estimator
+------------------
+
+Gain and skew are estimated from the cross-spectrum of 512-sample FFT blocks
+of the output (:doc:`estimator`). The review of that plan found the faults
+below. ``make study`` runs the estimator in double precision on the block's
+timeline, and its figures are in :doc:`estimator`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 9 27 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-18 cold start against the block rate
+     - 2^24 samples hold 512 blocks at one per 2,048 clocks, so 128-block
+       epochs with a weights-only first epoch give two updates.
+     - serious
+     - A 16-block first epoch, cold epochs of 2^EST_COLD_LOG2 blocks with
+       full steps for N_COLD updates, then half steps. Captures sit 512 slots
+       into each 2,048, because at 0 every completion fell before the verdict
+       of the window it followed and every block was dropped at the shortest
+       windows. The study prefers one block per 1,024 slots, which is not
+       built (known issue).
+     - ``make study``, ``est_grid_wide``, ``est_grid_fs16`` (perf, default
+       build, seed 1), ``est_short_window_runs``
+   * - DR-19 epoch sums across a swap
+     - An epoch of one long window folded the window measured under the old
+       set after its own update, and a full step oscillated.
+     - serious
+     - Blocks carry their capture time, a restart at every swap that takes a
+       gain or skew update or an override clears the sums and drops the
+       blocks in flight, and gain and skew change only at runs that end an
+       epoch.
+     - ``est_drop_rules``, ``est_counters``, ``make -C dv/unit/est_ctrl test``,
+       ``est_full_step_w20`` (perf, not run)
+   * - DR-20 tones whose images share bins
+     - A tone at exactly fs/16 at NUM_CH 8 puts the images of two modes on one
+       bin, and separate solves with a full step flip the spur.
+     - serious, open
+     - Steps of 1/2 after the cold epochs. The study shows the mode whose
+       shift is twice the tone frequency still misreads the tone's own
+       product, leaving -61.7 dBFS (NUM_CH 8) and -53.7 dBFS (16). A joint
+       solve was not modelled (known issue).
+     - ``make study``, ``est_exact_tones`` (perf, not run)
+   * - DR-21 CONVERGED before gain and skew move
+     - The offset loop settled in a few windows while gain and skew had not
+       been updated once, so CONVERGED rose with images near -40 dBc.
+     - moderate
+     - A count of quiet gain and skew updates over CONV_EPOCHS epochs, and
+       CONVERGED only when both counts are met.
+     - ``release_irq_converged``, ``make -C dv/unit/loop_epoch test``,
+       ``est_converged_w12`` and ``est_converged_w20`` (perf, not run)
+   * - DR-22 estimator drain against the loop run
+     - At NUM_CH 4 and WIN_LOG2 12 the last block of an epoch completed about
+       3,260 clocks after the window end, against 1,024 for the loop run.
+     - serious
+     - An epoch closes on the blocks complete at its verdict, a block in
+       flight is dropped, every completion is at a fixed time, and the loop
+       reads the epoch sums through a port that never waits.
+     - ``est_short_window_runs`` (NUM_CH 4, WIN_LOG2 12), assertion in
+       ``tic_est_ctrl``
 
 Qualifier and loop corrections
 ------------------------------

@@ -438,7 +438,8 @@ Convergence
 CONVERGED needs both the offset count of :doc:`loop` (CONV_WIN quiet runs) and
 a count of quiet updates of gain and skew. An update is quiet when
 ``|x4_c - x_c| < CONV_x`` for every channel of every enabled parameter among
-gain and skew. The count goes up at every quiet update, up to 15, and is
+gain and skew. The count goes up at every quiet update and saturates (any bound of at least
+15 gives the same CONVERGED), and it is
 cleared by an update that is not quiet, by an override and by reset. Runs that
 give no gain or skew update leave it alone. CONVERGED is set at the end of a
 run when the offset count has reached CONV_WIN, the run was quiet for the
@@ -532,8 +533,9 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
    * - ``tic_est_xspec``
      - spectrum buffers, cross-spectral pairs, block sums, ``|Y(f)|^2`` for
        ``P``
-     - two spectrum buffers of 512 bins in ``M`` banks, weights in ``M``
-       banks
+     - two spectrum buffers of bins 0 to 255 in ``M/2``
+       banks (a bin above 256 is read as the conjugate of its mirror), weights
+       in the same banks
    * - ``tic_est_weight``
      - ``P`` accumulation, the floor and the weight divider
      - ``P``, 256 x 48

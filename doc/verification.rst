@@ -56,6 +56,44 @@ test also have unit testbenches (``dv/unit/loop``, ``dv/unit/diff``,
 directly. The sub-block testbench also compares the unit's channel and
 alternating sums with the specification's, read from its accumulators.
 
+The spectral path has a bit-exact model of its own
+(``dv/model/tic_model_spectral.cpp``: the transform, the cross-spectral sums,
+``P``, the weights and the mode solve), written from :doc:`estimator`, and the
+control of captures, drops and epochs is modelled word slot by word slot in
+``dv/model/tic_model_est.cpp``. ``dv/model-check`` checks the model against a
+double-precision FFT and solve, against the bounds of the specification and
+against separate bookkeeping of the control rules. Each estimator unit has a
+testbench that compares it with that model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Checks
+   * - ``dv/unit/est_fft``
+     - every bin and ``E`` of 17 kinds of block (noise at four levels,
+       full-scale extremes, tones, DC, impulses, silence, small signals, a
+       rounding tie, back-to-back blocks), the cycle budget, and the error
+       against a double FFT below 32 LSB of ``Y 2^E`` (worst seen 16.4)
+   * - ``dv/unit/est_xspec``
+     - block sums and the ``q`` stream of random, extreme and realistic
+       spectra and weights at ``NUM_CH`` 4, 8 and 16, back-to-back passes, the
+       pass budget
+   * - ``dv/unit/est_weight``
+     - ``P`` and the weights for random, saturating, zero and one-bin power,
+       forms in a row, exact quotients, the forming time
+   * - ``dv/unit/est_ctrl``
+     - captures, every drop reason, folds and their saturation, epoch ends at
+       short and long windows, the first epoch and the pauses, against a
+       word-slot reference in the testbench
+   * - ``dv/unit/loop_solve``
+     - the mode solve and channel estimates for random 64-bit sums, every
+       hold case, the group shifts, saturation, and sums from synthetic
+       spectra with known gain and skew
+   * - ``dv/unit/loop_epoch``
+     - the loop engine's shadow writes, clamps, CONVERGED and EST_HELD at runs
+       that do and do not end an epoch, the cold steps and the run lengths
+
 Tests
 -----
 
@@ -134,6 +172,21 @@ builds a test is restricted to; the other tests run in all three.
    * - convergence
      - ``converge_clipping_corner`` (perf)
      - smallest
+   * - spectral estimator
+     - ``est_regs``, ``est_counters``, ``est_drop_rules``, ``est_held_modes``,
+       ``est_track_exact``
+     - all
+   * - spectral estimator
+     - ``est_short_window_runs``
+     - smallest
+   * - spectral estimator
+     - ``est_grid_wide``, ``est_grid_fs16``, ``est_grid_fs64``,
+       ``est_grid_fs256``, ``est_grid_tones``, ``est_full_step_w20``,
+       ``est_converged_w12``, ``est_converged_w20`` (perf)
+     - all
+   * - spectral estimator
+     - ``est_exact_tones`` (perf)
+     - default, largest
    * - convergence
      - ``converge_tone_sweep``, ``converge_drop``, ``converge_noise_cold``,
        ``converge_noise_cold_sched``, ``converge_noise_bands``,
@@ -143,6 +196,16 @@ builds a test is restricted to; the other tests run in all three.
 
 ``make -C dv list`` prints every registered test and marks the perf tests. It
 does not apply the build restrictions of the table.
+
+Gain and skew move only at runs that end an estimator epoch, so the tests
+that once relied on a gain or skew step every window (``release_irq_converged``,
+``release_clamp_sticky``, ``release_loop_leakage``,
+``review_override_mean_shift``) set short epochs of two blocks through EST_CFG
+and wait for runs that give a gain or skew update. Reads that follow a loop
+run wait for the longer run that ends an epoch (:doc:`loop`). ``hold_short``
+warms up over the whole 2^24-sample budget. ``converge_noise_cold_sched``
+still writes a STEP schedule meant for per-window steps and was not run on the
+spectral estimator.
 
 Features and tests
 ------------------

@@ -142,16 +142,17 @@ module tic_est_ctrl
     if (!i_rst_n) begin
       cap_on_r    <= 1'b0;
       o_cap_we    <= 1'b0;
-      o_cap_addr  <= '0;
-      o_cap_data  <= '0;
       o_fft_start <= 1'b0;
     end else begin
       cap_on_r    <= live & cap_on;
       o_cap_we    <= live & cap_on;
-      o_cap_addr  <= count[CAP_ADDR_W-1:0];
-      o_cap_data  <= i_s;
       o_fft_start <= live & cap_on_r & (count == COUNT_W'(CAP_WORDS));
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_cap_addr <= count[CAP_ADDR_W-1:0];
+    o_cap_data <= i_s;
   end
 
   // blocks in flight, one entry per period of capture

@@ -228,6 +228,22 @@ module tic_est_xspec_lane
     valid_r[3] |-> (w_r[PROD_W-1:PROD_W-2] == 2'b00)
                    && (u_re_r[PROD_W-1] == u_re_r[PROD_W-2])
                    && (u_im_r[PROD_W-1] == u_im_r[PROD_W-2]));
+
+  // the split products must recombine to the whole bin-weighted terms, because
+  // an error in them cancels over a full pass and never reaches the block sums
+  logic signed [NU_W-1:0] nu_chk_r[2];
+
+  always_ff @(posedge i_clk) begin
+    nu_chk_r[0] <= nu_r[3];
+    nu_chk_r[1] <= nu_chk_r[0];
+  end
+
+  a_split_products :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[STAGES-1] |-> (term_r.v_re == EST_V_W'(nu_chk_r[1] * term_r.u_re))
+                          && (term_r.v_im == EST_V_W'(nu_chk_r[1] * term_r.u_im))
+                          && (term_r.s1 == EST_V_W'(nu_chk_r[1] * term_r.s0))
+                          && (term_r.s2 == EST_S2_W'(nu_chk_r[1] * nu_chk_r[1] * term_r.s0)));
 `endif
 
 endmodule

@@ -776,6 +776,9 @@ module tic_loop_solve
   a_read_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sum_rd |-> o_busy);
 
+  a_held_at_det :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !det_info_r |=> $stable(held_r));
+
   a_read_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sum_rd |-> o_sum_sel <= SUM_S2);
 
