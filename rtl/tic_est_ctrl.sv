@@ -396,6 +396,9 @@ module tic_est_ctrl
   );
 
 `ifndef SYNTHESIS
+  a_qual_ended_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) qual_ended_r |-> qual_wait_r);
+
   // gain and skew set, counted at every restart, and the set of each block's capture
   int      set_r;
   int      ent_set_r  [ENTRIES];
