@@ -482,6 +482,20 @@ every run. Waived rows are not run, and at most two rows may be waived.
 ``make mutants`` runs the rows of the units named on the table's ``# ready:``
 line and fails unless every one is killed or proved equivalent.
 
+Rows M039 to M057 were drawn from the lines added or changed for the spectral
+estimator, and each names the unit testbench of its module. Three of them
+survived their first run: M043 and M052 changed values that never reach the
+unit's outputs (a held bit rewritten with the same value, and a split product
+whose error cancels over a full pass), and M057 changed a reset value that is
+never seen. Each is now caught by an assertion of an invariant of its module
+(``a_held_at_det``, ``a_split_products``, ``a_qual_ended_waits``). A fourth,
+M058, removed the reset of the capture data register; that reset is never
+seen, the register lost it, as data registers in the block have none, and the
+row left the table with its line. Rows M003, M007, M011, M014 and M020 left
+with the lines of the former gain and skew arithmetic. M017 (the sum for the gain mean)
+now names ``dv/unit/loop_epoch``, because gain moves only at runs that end an
+epoch and the ``dv/unit/loop`` testbench no longer reaches it.
+
 Gate level
 ----------
 

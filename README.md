@@ -106,10 +106,10 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 200, 448, 1,136 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
 | cold start on noise, default build, seed 1, over 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -74.6, -59.1, -74.2, -79.0 dBFS | -72 dBFS | `make -C dv run CFG=default PERF=1 TEST=est_grid_wide` |
 | the same, noise fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -86.2, -73.9, -88.6, -87.9, -51.1 dBFS | -72 dBFS | `make -C dv run CFG=default PERF=1 TEST=est_grid_fs16` |
-| proofs of latency, spacing, swap (window starts cut) and register rules | CI_FORMAL | all pass | `make formal` |
-| RTL line and branch coverage, three CI builds | CI_COVERAGE | 90% | `make coverage` |
-| cover points of the test plan | CI_COVER | all | `make coverage` |
-| planted faults (deliberate test bugs on copies) | CI_MUTANTS | all killed or proven equivalent, at most 2 waived | `make mutants` |
+| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 2 min 30 s, the others under 30 s | all pass | `make formal` |
+| RTL line and branch coverage, three CI builds | 99.1% and 98.2% | 90% | `make coverage` |
+| cover points of the test plan | 45 of 45 hit | all | `make coverage` |
+| planted faults (deliberate test bugs on copies) | 48 killed, 1 proven equivalent, 2 waived of 51 | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
 `make study` runs the estimator in double precision on the block's timeline
 over the use case 2 grid at the three CI builds and three seeds;
@@ -160,6 +160,9 @@ doc/estimator.rst gives its figures and the values it chose.
   cycles without a read. The flow's behavioural model of the macros writes
   `wd_in | mem` instead of `wd_in`, so a gate-level run needs macro models of
   its own.
+- The test plan has no cover points for the estimator yet (a dropped block of
+  each kind, a restart, a held mode, the pause for the weights, the first
+  epoch); the unit testbenches check each of these events.
 - VERSION still reads 1.0, although the register map has grown.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
