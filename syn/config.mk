@@ -25,6 +25,11 @@ export SYNTH_KEEP_MODULES = tic_coef$$tic_top.u_coef tic_ingest$$tic_top.u_inges
   tic_qual_sub$$tic_top.u_qual.u_sub tic_loop$$tic_top.u_loop tic_regs$$tic_top.u_regs
 export ADDER_MAP_FILE :=
 
+# RAM macros of the spectral estimator
+TIC_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach m,$(TIC_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(TIC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
