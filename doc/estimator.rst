@@ -27,7 +27,7 @@ division by the power of two.
 
 A bin is masked when its circular distance to the nearest multiple of ``L``
 is at most ``MASK``. DC, the offset lines at ``k fs / M`` and their window
-spread sit in the masked bins. ``MASK`` is 3.
+spread sit in the masked bins. ``MASK`` is 2.
 
 Timeline
 --------
@@ -245,6 +245,24 @@ below and never wrap.
 The order of the additions does not change the result, because every sum is
 exact.
 
+Mirror sums
+~~~~~~~~~~~
+
+A pair whose image falls on its own mirror also adds to two mirror sums. With
+``e = (2 f + s_k) mod 512``, a pair with ``min(e, 512 - e) <= 2 MASK`` adds
+
+.. code-block:: text
+
+   bMU_k += ure + j uim
+   bMS_k += w
+
+the same ``ure``, ``uim`` and ``w`` that it adds to ``bU_k`` and ``bS0_k``. A
+pair is counted in both. At most ten bins of a block qualify per mode, so
+``bMU`` (each part) and ``bMS`` are 40 bits signed like ``bU``. For a tone
+whose images share bins (at an odd multiple of ``fs / (2 M)``) these bins hold
+the tone's own product ``conj(Y)^2``, which has the same phase in every block,
+so ``|MU|`` comes close to ``MS``. For noise ``|MU|`` averages towards 0.
+
 Power
 ~~~~~
 
@@ -259,7 +277,7 @@ Folding
 
 At its completion a used block's sums are scaled by its exponent and added to
 the window sums, ``x_win = sat64(x_win + sh(x_blk, 16 - 2E))`` for each of the
-seven sums of each mode. The sum is formed exactly (the shifted block sum can
+ten sums of each mode. The sum is formed exactly (the shifted block sum can
 reach 76 bits) and then saturated to ``[-2^63, 2^63 - 1]``, and a saturation
 sets the estimator's sticky flag (STICKY.EST_SAT). The window sums and the epoch sums are 64 bits signed.
 
@@ -363,7 +381,17 @@ A mode is held, and its ``a`` and ``beta`` are zero, when ``m0``, ``m1`` and
 ``m2`` are all 0, when
 ``S0' <= 0`` or ``S2' <= 0``, when ``det <= 0``, or when
 ``lo(det) + HOLD_LOG2 < lo(D)``, that is when the normalised determinant
-``det / D`` is below about ``2^-HOLD_LOG2``. A tone or a narrow band whose
+``det / D`` is below about ``2^-HOLD_LOG2``, or when its mirror sums carry a
+coherent line:
+
+.. code-block:: text
+
+   2 (|MUre| + |MUim|) > MS              epoch sums, 66 bits
+
+``|MUre| + |MUim|`` lies between ``|MU|`` and ``1.42 |MU|``, so a mode is held
+when ``|MU|`` exceeds a point between ``0.35 MS`` and ``0.5 MS``. This is the
+outcome for tones whose images share bins (DR-20 of the design review). There
+is no joint solve of the modes that share bins. A tone or a narrow band whose
 images all lie under the signal leaves the mode unobservable this way. The
 held modes of the last run that ended an epoch are read in EST_HELD.
 
@@ -462,24 +490,22 @@ Parameters
 The reset values come from the double-precision closed loop of ``make study``,
 which runs this estimator on the block's timeline with an ideal corrector, the
 capture offset, the short first epoch, the pause for the weights and the swap
-delay, from cold starts within 2^24 aggregate samples, seeds 1 to 3. The block
-is built with the values in the first column. The study's own choice, which
-the block does not have yet, is in the second.
+delay, from cold starts within 2^24 aggregate samples, seeds 1 to 3. The study
+preferred one capture per 1,024 word slots, which needs twice the transform and
+cross-spectral rate of the block. At the block's 2,048 slots it chose the
+values in the first column. The second column is its choice at 1,024 slots.
 
 .. list-table::
    :header-rows: 1
 
    * - Value
-     - In the block
-     - Chosen by the study
-   * - capture period
-     - 2,048 word slots
-     - 1,024 word slots
+     - In the block (2,048 slots)
+     - Study at 1,024 slots
    * - ``MASK``
-     - 3
+     - 2
      - 2
    * - EST_LOG2, EST_COLD_LOG2, N_COLD
-     - 7, 5, 4
+     - 4, 4, 6
      - 5, 5, 4
    * - KG_COLD, KS_COLD, then STEP's KG, KS
      - 0, 0, then 1, 1
@@ -487,26 +513,62 @@ the block does not have yet, is in the second.
    * - FLOOR_LOG2, HOLD_LOG2
      - 16, 6
      - 16, 6
+   * - mirror hold
+     - yes
+     - yes
    * - window
      - Blackman
      - Blackman
 
-With the study's choice the worst figures per group at (8, 12, 15) over the
-three seeds are -71.1 dBFS for noise over the four wide bands (-71.9 over
-0.02 to 0.40 fs), -84.1 to -92.1 dBFS in band for the noise of width fs/16,
-fs/64 and fs/256 at 0.05 to 0.37 fs, -82.2 dBFS for tones drawn over the band,
-and -63.3 dBFS for drift on noise over 0.02 to 0.40 fs (use case 3 wants
--66). At (16, 14, 23) the wide bands reach -73.8 dBFS. At (4, 10, 7) the 7-tap
-differentiator limits skew to the frequencies where the loop converged, and
-wide bands stay at -56 to -59 dBFS. EST_LOG2 7 misses drift by about 12 dB in
-the study at 1,024 slots.
+The worst figures of the study at 2,048 slots over the three seeds, as own
+spur, worst probe over 0.02 to 0.40 fs (all dBFS):
 
-Tones whose images share bins (exact fs/16 at ``NUM_CH`` 8, odd multiples of
-fs/32 at 16) need steps of at most 1/2, because a full step flips a line that
-two modes share. Even then the mode whose shift is twice the tone frequency
-sees the tone's own product, which does not average, as a 5 to 8% error, and
-the worst of these tones stays at -61.7 dBFS (``NUM_CH`` 8) and -53.7 dBFS
-(16). A joint solve of the modes that share bins was not modelled.
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - (8, 12, 15)
+     - (16, 14, 23)
+     - (4, 10, 7)
+   * - noise over the four wide bands
+     - -72.0, -72.0
+     - -74.5, -74.5
+     - -58.2, -56.1
+   * - noise fs/16 wide, 0.05 to 0.37 fs
+     - -81.6, -71.4
+     - -86.5, -75.1
+     - -57.7, -56.3
+   * - noise fs/64 wide
+     - -81.2, -72.1
+     - -85.9, -82.9
+     - -71.0, -59.0
+   * - noise fs/256 wide
+     - -83.8, -73.3
+     - -86.2, -83.0
+     - -78.5, -58.8
+   * - tones drawn over the band
+     - -91.1, -83.5
+     - -79.6, -70.8
+     - -83.0, -59.2
+   * - tones whose images share bins
+     - -61.8
+     - -48.0
+     - none
+   * - drift, tone at 0.40 fs
+     - -68.7
+     - -68.5
+     - -67.8
+   * - drift, noise over 0.02 to 0.40 fs
+     - -60.5
+     - -65.1
+     - -54.5
+
+These exclude the offset lines, which belong to the offset loop. At
+(4, 10, 7) the 7-tap differentiator's response ``H(w) / w`` runs from 1.13 to
+0.87 across the band, so skew can only be nulled near the frequencies where
+the loop converged. Without the mirror hold the tones whose images share bins
+stay at -36.8 and -40.3 dBFS, because the mode whose shift is twice the tone
+frequency reads the tone's own product as a gain and skew error.
 
 Units
 -----

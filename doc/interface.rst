@@ -457,14 +457,14 @@ W1S write one to set.
      - EST_CFG
      - [3:0] EST_LOG2, [11:8] EST_COLD_LOG2, [20:16] FLOOR_LOG2, [28:24] HOLD_LOG2
      - RW
-     - EST_LOG2 7, EST_COLD_LOG2 5, FLOOR_LOG2 16, HOLD_LOG2 6
+     - EST_LOG2 4, EST_COLD_LOG2 4, FLOOR_LOG2 16, HOLD_LOG2 6
      - folded blocks that end an estimator epoch (2^EST_LOG2, 2^EST_COLD_LOG2 in the
        cold phase), weight floor and hold threshold, see :doc:`estimator`
    * - 0x064
      - EST_SCHED
      - [1:0] KG_COLD, [9:8] KS_COLD, [19:16] N_COLD, [27:24] CONV_EPOCHS
      - RW
-     - KG_COLD 0, KS_COLD 0, N_COLD 4, CONV_EPOCHS 3
+     - KG_COLD 0, KS_COLD 0, N_COLD 6, CONV_EPOCHS 3
      - cold gain and skew steps 2^-k, epoch updates in the cold phase, and
        consecutive quiet epoch updates needed for CONVERGED; CONV_EPOCHS 0 is
        illegal

@@ -335,7 +335,7 @@ Gain and skew move once per estimator epoch. The swap of an update restarts
 the epoch, so the next estimate measures the corrected set and an error
 follows ``x(n+1) = (1 - 2^-k) x(n)``, which is stable and free of overshoot
 for every ``k``. The cold steps KG_COLD and KS_COLD (0 at reset) take the
-whole estimated error in the first N_COLD (4) updates, and the tracking steps
+whole estimated error in the first N_COLD (6) updates, and the tracking steps
 KG and KS (1 at reset) take half of it after that, which lowers the noise that
 each estimate leaves in the state.
 
