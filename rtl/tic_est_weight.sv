@@ -1,4 +1,6 @@
-module tic_est_weight #(
+module tic_est_weight
+  import tic_pkg::*;
+#(
     parameter  int NUM_CH  = 8,
     localparam int BIN_W   = 8,
     localparam int Q_W     = 30,
@@ -25,7 +27,6 @@ module tic_est_weight #(
   localparam int LAST_BIN = BINS - 1;
   localparam int SPACING = 2 * BINS / NUM_CH;
   localparam int SPACING_W = $clog2(SPACING);
-  localparam int MASK = 3;
 
   // power statistic and its total over the bins
   localparam int P_W = 48;
@@ -60,7 +61,7 @@ module tic_est_weight #(
   } state_e;
 
   function automatic logic masked(input logic [SPACING_W-1:0] offset);
-    return offset <= SPACING_W'(MASK) || offset >= SPACING_W'(SPACING - MASK);
+    return offset <= SPACING_W'(EST_MASK) || offset >= SPACING_W'(SPACING - EST_MASK);
   endfunction
 
   state_e                   state_r;

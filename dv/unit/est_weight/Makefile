@@ -5,7 +5,7 @@ JOBS ?= 2
 SETS := 8 4 16
 CASES_PER_SET := 8
 
-RTL ?= rtl/tic_ram_sp.sv rtl/tic_est_weight.sv
+RTL ?= rtl/tic_pkg.sv rtl/tic_ram_sp.sv rtl/tic_est_weight.sv
 PARAM_FLAGS = -GNUM_CH=$*
 BENCH_FLAGS = -I$(ROOT)/dv/unit -I$(ROOT)/dv/model -DNUM_CH=$*
 BENCH_SOURCES = $(ROOT)/dv/model/tic_model_spectral.cpp
