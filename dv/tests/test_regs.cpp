@@ -144,10 +144,10 @@ TIC_TEST(regs_reset_values, TIC_ALL) {
             TIC_CONV_OFF_RESET(tb.data_w()), conv_off);
 
   // estimator settings as the register map lists them
-  const uint32_t est_cfg = TIC_EST_CFG_EST_LOG2(7) | TIC_EST_CFG_EST_COLD_LOG2(5) |
+  const uint32_t est_cfg = TIC_EST_CFG_EST_LOG2(4) | TIC_EST_CFG_EST_COLD_LOG2(4) |
                            TIC_EST_CFG_FLOOR_LOG2(16) | TIC_EST_CFG_HOLD_LOG2(6);
   const uint32_t est_sched = TIC_EST_SCHED_KG_COLD(0) | TIC_EST_SCHED_KS_COLD(0) |
-                             TIC_EST_SCHED_N_COLD(4) | TIC_EST_SCHED_CONV_EPOCHS(3);
+                             TIC_EST_SCHED_N_COLD(6) | TIC_EST_SCHED_CONV_EPOCHS(3);
   TIC_CHECK(m.reset_value(TIC_REG_EST_CFG) == est_cfg, "model EST_CFG reset 0x%08x, expected 0x%08x",
             m.reset_value(TIC_REG_EST_CFG), est_cfg);
   TIC_CHECK(m.reset_value(TIC_REG_EST_SCHED) == est_sched,
@@ -321,7 +321,7 @@ TIC_TEST(regs_pstrb, TIC_ALL) {
   expect_accepted(tb, TIC_REG_EST_SCHED, 0x00000000u, 0x7, 0x03000000u,
                   "EST_SCHED byte 3 not strobed");
   expect_refused(tb, TIC_REG_EST_SCHED, 0x00000000u, 0x8, "EST_SCHED merged to CONV_EPOCHS 0");
-  expect_accepted(tb, TIC_REG_EST_CFG, 0xFFFFFFFFu, 0x4, 0x061F0507u, "EST_CFG byte 2");
+  expect_accepted(tb, TIC_REG_EST_CFG, 0xFFFFFFFFu, 0x4, 0x061F0404u, "EST_CFG byte 2");
 
   // w1s and w1c only on strobed bytes
   expect_accepted(tb, TIC_REG_APPLY, 0xFFFFFFFFu, 0xE, 0, "APPLY without byte 0");
