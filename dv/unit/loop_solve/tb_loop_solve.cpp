@@ -24,7 +24,9 @@ namespace {
 namespace sp = tic::spectral;
 
 constexpr int kModes = NUM_CH / 2;
-constexpr int kSums = 7;
+// the seven fit sums, read twice per mode, then the mirror sums, read once
+constexpr int kSums = 10;
+constexpr int kFitSums = 7;
 constexpr int kGeW = 37;
 constexpr int kTeW = 35;
 constexpr int kHoldMax = 63;
@@ -48,7 +50,8 @@ long expected_cycles() {
 }
 
 int64_t* field(sp::ModeSums& m, int sel) {
-  int64_t* f[kSums] = {&m.ure, &m.uim, &m.vre, &m.vim, &m.s0, &m.s1, &m.s2};
+  int64_t* f[kSums] = {&m.ure, &m.uim, &m.vre, &m.vim, &m.s0,
+                       &m.s1,  &m.s2,  &m.mure, &m.muim, &m.ms};
   return f[sel];
 }
 
@@ -190,6 +193,8 @@ class Bench : public UnitBench<Vtic_loop_solve> {
         error("read of mode %d sum %d", mode, sel);
       } else {
         ++reads_[mode][sel];
+        reads_in_order_ &= mode >= last_mode_;
+        last_mode_ = mode;
       }
     }
     dut_->i_clk = 1;
@@ -210,6 +215,8 @@ class Bench : public UnitBench<Vtic_loop_solve> {
     for (auto& m : reads_) {
       for (auto& n : m) n = 0;
     }
+    reads_in_order_ = true;
+    last_mode_ = 0;
     dut_->i_start = 1;
     dut_->i_hold_log2 = hold;
     step();
@@ -232,9 +239,12 @@ class Bench : public UnitBench<Vtic_loop_solve> {
           expected_cycles());
     for (int k = 0; k < kModes; ++k) {
       for (int s = 0; s < kSums; ++s) {
-        check(reads_[k][s] == 2, "mode %d sum %d read %d times", k, s, reads_[k][s]);
+        const int want = s < kFitSums ? 2 : 1;
+        check(reads_[k][s] == want, "mode %d sum %d read %d times, expected %d", k, s,
+              reads_[k][s], want);
       }
     }
+    check(reads_in_order_, "modes read out of order");
     return true;
   }
 
@@ -290,13 +300,15 @@ class Bench : public UnitBench<Vtic_loop_solve> {
     for (int k = 0; k < kModes; ++k) {
       const sp::ModeSums& m = sums_[k];
       std::printf("    mode %d: %" PRId64 " %" PRId64 " %" PRId64 " %" PRId64 " %" PRId64
-                  " %" PRId64 " %" PRId64 "\n",
-                  k + 1, m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2);
+                  " %" PRId64 " %" PRId64 ", mirror %" PRId64 " %" PRId64 " %" PRId64 "\n",
+                  k + 1, m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2, m.mure, m.muim, m.ms);
     }
   }
 
   std::vector<sp::ModeSums> sums_;
   int reads_[kModes][kSums] = {};
+  bool reads_in_order_ = true;
+  int last_mode_ = 0;
   long checks_ = 0;
 };
 
@@ -343,9 +355,11 @@ bool random_full(Bench& tb) {
   tb.begin("random_full");
   for (int run = 0; run < 300; ++run) {
     for (auto& m : tb.sums()) {
-      for (int s = 0; s < kSums; ++s) *field(m, s) = random_wide(tb.rng());
-      if (tb.rng()() % 8 == 0) *field(m, tb.rng()() % kSums) = INT64_MIN;
-      if (tb.rng()() % 8 == 0) *field(m, tb.rng()() % kSums) = INT64_MAX;
+      // mirror sums in a quarter of the modes, which they hold more often than not
+      const int sums = tb.rng()() % 4 == 0 ? kSums : kFitSums;
+      for (int s = 0; s < kSums; ++s) *field(m, s) = s < sums ? random_wide(tb.rng()) : 0;
+      if (tb.rng()() % 8 == 0) *field(m, tb.rng()() % sums) = INT64_MIN;
+      if (tb.rng()() % 8 == 0) *field(m, tb.rng()() % sums) = INT64_MAX;
     }
     tb.solve_and_compare(tb.rng()() % (kHoldMax + 1));
   }
@@ -472,6 +486,66 @@ bool hold_kinds(Bench& tb) {
   tb.solve_and_compare(8, &r);
   tb.check(r.held == (1u << kModes) - 1 && !r.update, "all-zero sums not held");
   for (int c = 0; c < NUM_CH; ++c) tb.check(r.ge[c] == 0 && r.te[c] == 0, "estimate not zero");
+  return tb.end();
+}
+
+// mirror sums on both sides of the hold point 2 (|MUre| + |MUim|) = MS of solvable modes, the
+// 64-bit extremes where the left side reaches 2^65, and runs with every mode held by them
+bool mirror_hold(Bench& tb) {
+  tb.begin("mirror_hold");
+  std::mt19937& rng = tb.rng();
+  int mirror_only = 0;
+  int kept = 0;
+  for (int run = 0; run < 200; ++run) {
+    for (auto& m : tb.sums()) {
+      m = random_solvable(rng);
+      const int e = rng() % 62;
+      const int64_t lim = int64_t{1} << e;
+      const auto draw = [&]() {
+        return static_cast<int64_t>(((static_cast<uint64_t>(rng()) << 32) | rng()) %
+                                    static_cast<uint64_t>(2 * lim + 1)) -
+               lim;
+      };
+      m.mure = draw();
+      m.muim = draw();
+      const int64_t twice = 2 * (std::llabs(m.mure) + std::llabs(m.muim));
+      switch (run % 5 == 4 ? 3 : static_cast<int>(rng() % 6)) {
+        case 0:
+          m.ms = twice - 1;
+          break;
+        case 1:
+          m.ms = twice;
+          break;
+        case 2:
+          m.ms = twice + 1;
+          break;
+        case 3:
+          m.ms = twice / 3 - 1;
+          break;
+        case 4:
+          m.mure = rng() % 2 ? INT64_MIN : INT64_MAX;
+          m.muim = INT64_MIN;
+          m.ms = INT64_MAX;
+          break;
+        default:
+          m.mure = m.muim = m.ms = 0;
+          break;
+      }
+      sp::ModeSums plain = m;
+      plain.mure = plain.muim = plain.ms = 0;
+      const bool held = mode_estimate(m, 40).held;
+      if (held && !mode_estimate(plain, 40).held) ++mirror_only;
+      if (!held && (m.mure != 0 || m.muim != 0)) ++kept;
+    }
+    Result r;
+    tb.solve_and_compare(40, &r);
+    if (run % 5 == 4) tb.check(!r.update, "update with every mode held by its mirror sums");
+  }
+  tb.check(mirror_only > 60 * kModes, "only %d modes held by the mirror test alone",
+           mirror_only);
+  tb.check(kept > 30 * kModes, "only %d modes kept with nonzero mirror sums", kept);
+  std::printf("  mirror_hold: %d modes held by the mirror test alone, %d kept beside it\n",
+              mirror_only, kept);
   return tb.end();
 }
 
@@ -810,7 +884,7 @@ bool protocol(Bench& tb) {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Bench tb(static_cast<uint32_t>(seed_plusarg()));
-  const std::vector<Case> cases = {protocol,   random_full, random_posed, hold_kinds,
-                                   group_shifts, saturation,  realistic};
+  const std::vector<Case> cases = {protocol,     random_full, random_posed, hold_kinds,
+                                   group_shifts, saturation,  realistic,    mirror_hold};
   return run_cases(tb, cases);
 }
