@@ -6,6 +6,7 @@ SETS := 8 4 16
 CASES_PER_SET := 8
 
 RTL ?= rtl/tic_pkg.sv rtl/tic_ram_sp.sv rtl/tic_est_weight.sv
+VERILATOR_FLAGS := -Wno-UNUSEDPARAM
 PARAM_FLAGS = -GNUM_CH=$*
 BENCH_FLAGS = -I$(ROOT)/dv/unit -I$(ROOT)/dv/model -DNUM_CH=$*
 BENCH_SOURCES = $(ROOT)/dv/model/tic_model_spectral.cpp

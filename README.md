@@ -102,7 +102,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | FFT against a double FFT, 25 seeds | at most 16.4 LSB of Y 2^E | below 32 LSB | `make -C dv/unit/est_fft test` |
 | cycles: transform (start to last bin) | 1,392 | 1,500 | `make -C dv/unit/est_fft test` |
 | cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 1,142, 2,002, 1,850 | 2,040 | `make -C dv/unit/est_xspec test` |
-| cycles: weight forming, NUM_CH 4, 8, 16 | 4,869, 4,617, 4,113 | 6,000 | `make -C dv/unit/est_weight test` |
+| cycles: weight forming, NUM_CH 4, 8, 16 | 4,943, 4,763, 4,403 | 6,000 | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 200, 448, 1,136 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
 | cold start on noise, default build, seed 1, over 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -74.6, -59.1, -74.2, -79.0 dBFS | -72 dBFS | `make -C dv run CFG=default PERF=1 TEST=est_grid_wide` |
 | the same, noise fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -86.2, -73.9, -88.6, -87.9, -51.1 dBFS | -72 dBFS | `make -C dv run CFG=default PERF=1 TEST=est_grid_fs16` |
