@@ -675,11 +675,10 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
      - ``o_busy`` and ``o_done`` of ``tic_est_xspec``
    * - ``i_xspec_sum``
      - in
-     - ``M/2`` x 10 x 56
+     - ``M/2`` x 7 x 56
      - ``o_sum`` of ``tic_est_xspec``, sign-extended, sum ``j`` of mode ``k``
-       at bits ``56 (10 (k - 1) + j)`` upwards in the order ``bUre``, ``bUim``,
-       ``bVre``, ``bVim``, ``bS0``, ``bS1``, ``bS2``, ``bMUre``, ``bMUim``,
-       ``bMS``. Taken at ``i_xspec_done``
+       at bits ``56 (7 (k - 1) + j)`` upwards in the order ``bUre``, ``bUim``,
+       ``bVre``, ``bVim``, ``bS0``, ``bS1``, ``bS2``. Taken at ``i_xspec_done``
    * - ``i_xspec_exp``
      - in
      - 5
@@ -695,8 +694,8 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
        cycle, raised once no pass runs after an epoch end
    * - ``i_rd_en``, ``i_rd_mode``, ``i_rd_sel``
      - in
-     - 1, ``log2(M/2)``, 4
-     - read of the epoch sum ``i_rd_sel`` (0 to 9 in the order of
+     - 1, ``log2(M/2)``, 3
+     - read of the epoch sum ``i_rd_sel`` (0 to 6 in the order of
        ``i_xspec_sum``) of mode ``i_rd_mode + 1``
    * - ``o_rd_data``
      - out
@@ -815,9 +814,9 @@ while ``o_busy`` is low. The last bin leaves within 1,500 cycles of
      - one cycle when the pass is complete
    * - ``o_sum``
      - out
-     - ``M/2`` x 10 sums
-     - ``bU``, ``bV``, ``bS0``, ``bS1``, ``bS2``, ``bMU`` and ``bMS`` of every
-       mode, held from ``o_done`` until the next ``i_start``
+     - ``M/2`` x 7 sums
+     - ``bU``, ``bV``, ``bS0``, ``bS1``, ``bS2`` of every mode, held from
+       ``o_done`` until the next ``i_start``
    * - ``o_exp``
      - out
      - 5

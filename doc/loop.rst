@@ -70,7 +70,7 @@ Ports
      - committed loop state
    * - ``o_sum_rd``, ``o_sum_mode``, ``o_sum_sel``
      - out
-     - 1, ``log2(NUM_CH / 2)``, 4
+     - 1, ``log2(NUM_CH / 2)``, 3
      - read of epoch sum ``o_sum_sel`` of mode ``o_sum_mode + 1``
    * - ``i_sum_data``
      - in

@@ -76,9 +76,9 @@ testbench that compares it with that model:
        rounding tie, back-to-back blocks), the cycle budget, and the error
        against a double FFT below 32 LSB of ``Y 2^E`` (worst seen 16.4)
    * - ``dv/unit/est_xspec``
-     - block sums, mirror sums included, and the ``q`` stream of random,
-       extreme and realistic spectra and weights at ``NUM_CH`` 4, 8 and 16,
-       tones whose images share bins, back-to-back passes, the pass budget
+     - block sums and the ``q`` stream of random, extreme and realistic
+       spectra and weights at ``NUM_CH`` 4, 8 and 16, back-to-back passes, the
+       pass budget
    * - ``dv/unit/est_weight``
      - ``P`` and the weights for random, saturating, zero and one-bin power,
        forms in a row, exact quotients, the forming time
@@ -88,13 +88,12 @@ testbench that compares it with that model:
        word-slot reference in the testbench
    * - ``dv/unit/loop_solve``
      - the mode solve and channel estimates for random 64-bit sums, every
-       hold case, the mirror hold on both sides of its threshold, the group
-       shifts, saturation, and sums from synthetic spectra with known gain
-       and skew
+       hold case, the group shifts, saturation, and sums from synthetic
+       spectra with known gain and skew
    * - ``dv/unit/loop_epoch``
      - the loop engine's shadow writes, clamps, CONVERGED and EST_HELD at runs
-       that do and do not end an epoch, the mirror hold, the sums each run
-       reads, the cold steps and the run lengths
+       that do and do not end an epoch, the cold steps, the run lengths and the
+       sums each run reads
 
 Tests
 -----

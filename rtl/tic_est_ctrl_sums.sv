@@ -4,8 +4,8 @@ module tic_est_ctrl_sums
     parameter  int NUM_CH    = 8,
     localparam int MODES     = NUM_CH / 2,
     localparam int MODE_W    = $clog2(MODES),
-    localparam int SUMS      = EST_SUMS,
-    localparam int SEL_W     = EST_SEL_W,
+    localparam int SUMS      = 7,
+    localparam int SEL_W     = 3,
     localparam int BLK_SUM_W = 56,
     localparam int EXP_W     = 5
 ) (
@@ -40,19 +40,8 @@ module tic_est_ctrl_sums
   localparam int CLAMP_W = EST_SUM_W + 2;
   localparam int ADD_W = CLAMP_W + 1;
 
-  // block sum widths in the order of est_sum_e
-  localparam int HOLD_W[SUMS] = '{
-      EST_U_W,
-      EST_U_W,
-      EST_V_W,
-      EST_V_W,
-      EST_U_W,
-      EST_V_W,
-      EST_S2_W,
-      EST_U_W,
-      EST_U_W,
-      EST_U_W
-  };
+  // block sum widths in the order ure, uim, vre, vim, s0, s1, s2
+  localparam int HOLD_W[SUMS] = '{40, 40, 48, 48, 40, 48, 56};
 
   typedef logic signed [EST_SUM_W-1:0] sum_t;
   typedef logic signed [BLK_SUM_W-1:0] blk_t;
@@ -256,22 +245,6 @@ module tic_est_ctrl_sums
 
   a_sel_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> int'(i_rd_sel) < SUMS);
-
-  // the mirror sums of a mode clear with its other window and epoch sums
-  for (genvar m = 0; m < MODES; m++) begin : g_mirror_clear
-    localparam int MURE = m * SUMS + int'(SUM_MURE);
-    localparam int MUIM = m * SUMS + int'(SUM_MUIM);
-    localparam int MS = m * SUMS + int'(SUM_MS);
-
-    a_mirror_window_clear :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restart || i_verdict |=> win_r[MURE] == '0 && win_r[MUIM] == '0 && win_r[MS] == '0);
-
-    a_mirror_epoch_clear :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restart || (i_verdict && i_epoch_clear && !i_eligible) |=> epoch_r[MURE] == '0
-          && epoch_r[MUIM] == '0 && epoch_r[MS] == '0);
-  end
 
   // the read port answers every read in the next cycle with the sum it addressed
   a_read_next_cycle :

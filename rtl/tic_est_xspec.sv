@@ -279,20 +279,6 @@ module tic_est_xspec
     end
   end
 
-  // mirror pairs, whose image 2 f + s_k lies within 2 MASK of bin 0
-  logic [      NU_W-1:0] image_bin     [PAIR_LANES];
-  logic [PAIR_LANES-1:0] mirror_pair;
-  logic [PAIR_LANES-1:0] pair_mirror_r;
-
-  always_comb begin
-    for (int l = 0; l < PAIR_LANES; l++) begin
-      image_bin[l] = {bin_f[NU_W-2:0], 1'b0} +
-          {POS_W'(int'(step_r) * PAIR_LANES + l + 1), OFFSET_W'(0)};
-      mirror_pair[l] = image_bin[l] <= NU_W'(2 * EST_MASK) ||
-          image_bin[l] >= NU_W'(512 - 2 * EST_MASK);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     pair_f_r    <= conj_if(pos_r[POS_W-1], group_bin_r[entry_of(mirror_r, pos_r)]);
     pair_nu_r   <= bin_f;
@@ -301,7 +287,6 @@ module tic_est_xspec
       pair_g_r[l]      <= conj_if(pos_g[l][POS_W-1], group_bin_r[entry_of(mirror_r, pos_g[l])]);
       pair_weight_r[l] <= group_weight_r[entry_of(mirror_r, pos_g[l])];
     end
-    pair_mirror_r <= mirror_pair;
     q_idx_r[0] <= bin_f[IDX_W-1:0];
     q_idx_r[1] <= q_idx_r[0];
     q_idx_r[2] <= q_idx_r[1];
@@ -341,18 +326,17 @@ module tic_est_xspec
         .NU_W    (NU_W),
         .Q_W     (Q_W)
     ) u_lane (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_clear      (i_start),
-        .i_valid      (pair_valid_r),
-        .i_slot       (pair_step_r),
-        .i_bin_f      (pair_f_r),
-        .i_bin_g      (pair_g_r[lane]),
-        .i_weight     (pair_weight_r[lane]),
-        .i_mirror_pair(pair_mirror_r[lane]),
-        .i_nu         (pair_nu_r),
-        .i_q          (q_r),
-        .o_sum        (lane_sum[lane])
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_clear (i_start),
+        .i_valid (pair_valid_r),
+        .i_slot  (pair_step_r),
+        .i_bin_f (pair_f_r),
+        .i_bin_g (pair_g_r[lane]),
+        .i_weight(pair_weight_r[lane]),
+        .i_nu    (pair_nu_r),
+        .i_q     (q_r),
+        .o_sum   (lane_sum[lane])
     );
 
     for (genvar step = 0; step < STEPS; step++) begin : g_mode

@@ -15,7 +15,6 @@ module tic_est_xspec_lane
     input  logic          [        BIN_W-1:0] i_bin_f,
     input  logic          [        BIN_W-1:0] i_bin_g,
     input  logic          [     WEIGHT_W-1:0] i_weight,
-    input  logic                              i_mirror_pair,
     input  logic signed   [         NU_W-1:0] i_nu,
     input  logic          [          Q_W-1:0] i_q,
     output est_blk_sums_t [        SLOTS-1:0] o_sum
@@ -59,16 +58,13 @@ module tic_est_xspec_lane
   localparam int STAGES = 6;
 
   logic [STAGES-1:0] valid_r;
-  logic [STAGES-2:0] mirror_r;
-  logic [SLOT_W-1:0] slot_r[STAGES];
+  logic [SLOT_W-1:0] slot_r  [STAGES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= '0;
-      mirror_r <= '0;
+      valid_r <= '0;
     end else begin
-      valid_r  <= {valid_r[STAGES-2:0], i_valid};
-      mirror_r <= {mirror_r[STAGES-3:0], i_valid & i_mirror_pair};
+      valid_r <= {valid_r[STAGES-2:0], i_valid};
     end
   end
 
@@ -191,9 +187,6 @@ module tic_est_xspec_lane
     term_r.v_im <= (EST_V_W'(v_im_hi_r) <<< HALF_W) + EST_V_W'(v_im_lo_r);
     term_r.s1   <= (EST_V_W'(s1_hi_r) <<< HALF_W) + EST_V_W'(s1_lo_r);
     term_r.s2   <= (EST_S2_W'(s2_hi_r) << HALF_W) + EST_S2_W'(s2_lo_r);
-    term_r.mu_re <= mirror_r[STAGES-2] ? EST_U_W'(u_re_d_r) : '0;
-    term_r.mu_im <= mirror_r[STAGES-2] ? EST_U_W'(u_im_d_r) : '0;
-    term_r.ms    <= mirror_r[STAGES-2] ? EST_U_W'(w_d_r) : '0;
   end
 
   // block sums, one set per mode slot
@@ -212,9 +205,6 @@ module tic_est_xspec_lane
     sum_nxt.s0   = sum_r.s0 + term_r.s0;
     sum_nxt.s1   = sum_r.s1 + term_r.s1;
     sum_nxt.s2   = sum_r.s2 + term_r.s2;
-    sum_nxt.mu_re = sum_r.mu_re + term_r.mu_re;
-    sum_nxt.mu_im = sum_r.mu_im + term_r.mu_im;
-    sum_nxt.ms    = sum_r.ms + term_r.ms;
   end
 
   always_ff @(posedge i_clk) begin

@@ -56,19 +56,12 @@ module tic_loop_solve
   localparam int TAB_SHIFT = 4 - CH_W;
 
   // phase lengths in cycles, less one
-  localparam int SCAN_LAST = EST_FIT_SUMS + 1;
-  localparam int LOAD_LAST = EST_FIT_SUMS + 2;
+  localparam int SCAN_LAST = EST_SUMS + 1;
+  localparam int LOAD_LAST = EST_SUMS + 2;
   localparam int AB_LAST = 8;
   localparam int DFT_LAST = 4 * NUM_CH + 3;
   localparam int ROUND_LAST = NUM_CH - 1;
   localparam int TE_LAST = 2 * NUM_CH + 3;
-
-  // sums that enter the fit, and the mirror sums after them
-  localparam int FIT_W = $clog2(EST_FIT_SUMS);
-  localparam int MIRROR_SUMS = EST_SUMS - EST_FIT_SUMS;
-
-  // twice the sum of two 64-bit magnitudes reaches 2^65, one bit beyond 66 signed bits
-  localparam int MIRROR_W = PROD_W + 3;
 
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [K_W-1:0] shift_t;
@@ -132,11 +125,6 @@ module tic_loop_solve
       end
     end
     return pos;
-  endfunction
-
-  // place of a fit sum among the normalised sums
-  function automatic logic [FIT_W-1:0] fit(input est_sum_e sel);
-    return FIT_W'(int'(sel));
   endfunction
 
   function automatic logic [PROD_W-1:0] magnitude(input prod_t value);
@@ -230,30 +218,19 @@ module tic_loop_solve
   prod_t                        sum_r;
 
   // normalisation
-  logic        [    PROD_W-1:0] group_or_r     [      GROUPS];
-  logic        [    LEAD_W-1:0] group_lead_r   [      GROUPS];
+  logic        [    PROD_W-1:0] group_or_r    [    GROUPS];
+  logic        [    LEAD_W-1:0] group_lead_r  [    GROUPS];
   logic        [    GROUPS-1:0] group_zero_r;
   logic                         sums_zero_r;
   logic                         s0_neg_r;
   logic                         s2_neg_r;
-  shift_t                       ns_cand        [      GROUPS];
+  shift_t                       ns_cand       [    GROUPS];
   shift_t                       ns;
-  logic        [     POS_W-1:0] pos_r          [      GROUPS];
+  logic        [     POS_W-1:0] pos_r         [    GROUPS];
   logic                         pre_valid_r;
   est_sum_e                     pre_sel_r;
   logic signed [     PRE_W-1:0] pre_r;
-  logic signed [    NORM_W-1:0] norm_r         [EST_FIT_SUMS];
-
-  // mirror hold
-  logic                         fit_rd;
-  logic                         mirror_rd;
-  logic        [    PROD_W-1:0] mirror_re_r;
-  logic        [    PROD_W-1:0] mirror_im_r;
-  logic        [      PROD_W:0] mirror_mag_r;
-  prod_t                        mirror_ms_r;
-  logic                         mirror_cmp_r;
-  logic                         mirror_ready_r;
-  logic                         mirror_hold_r;
+  logic signed [    NORM_W-1:0] norm_r        [  EST_SUMS];
 
   // multiplier issue and tags
   logic                         issue_valid;
@@ -262,8 +239,8 @@ module tic_loop_solve
   logic signed [      OP_W-1:0] operand_a;
   logic signed [      OP_W-1:0] operand_b;
   logic        [TAG_STAGES-1:0] tag_valid_r;
-  op_e                          tag_op_r       [  TAG_STAGES];
-  logic        [      CH_W-1:0] tag_ch_r       [  TAG_STAGES];
+  op_e                          tag_op_r      [TAG_STAGES];
+  logic        [      CH_W-1:0] tag_ch_r      [TAG_STAGES];
   prod_t                        prod;
   op_e                          prod_op;
   logic        [      CH_W-1:0] prod_ch;
@@ -272,15 +249,13 @@ module tic_loop_solve
   // determinant and numerators
   prod_t                        keep_r;
   prod_t                        d_r;
-  prod_t                        pair_r         [       PAIRS];
+  prod_t                        pair_r        [     PAIRS];
   logic                         pair_wr_r;
   logic        [           2:0] pair_idx_r;
   logic                         det_info_r;
   logic        [    LEAD_W-1:0] det_lead_r;
   logic        [    LEAD_W-1:0] d_lead_r;
   logic                         det_pos_r;
-  logic                         s0_pos;
-  logic                         s2_pos;
   logic                         held_now;
   logic        [    PROD_W-1:0] or_a_r;
   logic        [    PROD_W-1:0] or_b_r;
@@ -308,15 +283,15 @@ module tic_loop_solve
 
   // mode estimates
   logic signed [     RND_W-1:0] rnd_r;
-  logic signed [      OP_W-1:0] ab_r           [        AB_N];
+  logic signed [      OP_W-1:0] ab_r          [      AB_N];
 
   // inverse mode dft
   logic        [      CH_W-1:0] idx_r;
   logic        [           3:0] tab_idx;
   logic signed [      OP_W-1:0] cos_term;
   logic signed [      OP_W-1:0] sin_term;
-  logic signed [     DFT_W-1:0] gsum_r         [      NUM_CH];
-  logic signed [     DFT_W-1:0] tsum_r         [      NUM_CH];
+  logic signed [     DFT_W-1:0] gsum_r        [    NUM_CH];
+  logic signed [     DFT_W-1:0] tsum_r        [    NUM_CH];
   logic        [   TE_LO_W-1:0] te_lo_r;
 
   // phase control
@@ -389,13 +364,9 @@ module tic_loop_solve
     end
   end
 
-  // fit sums twice per mode, first for the leading one and then for the scaled sums, and the
-  // mirror sums once while the products run, so the mirror test costs no cycles
-  assign fit_rd = (phase_r == PH_SCAN || phase_r == PH_LOAD) && count_r < CNT_W'(EST_FIT_SUMS);
-  assign mirror_rd = phase_r == PH_PROD && count_r < CNT_W'(MIRROR_SUMS);
-  assign o_sum_rd = fit_rd || mirror_rd;
-  assign o_sum_sel = mirror_rd ? est_sum_e'(SUM_MURE + count_r[EST_SEL_W-1:0])
-                               : est_sum_e'(count_r[EST_SEL_W-1:0]);
+  // sum reads, twice per mode, first for the leading one and then for the scaled sums
+  assign o_sum_rd   = (phase_r == PH_SCAN || phase_r == PH_LOAD) && count_r < CNT_W'(EST_SUMS);
+  assign o_sum_sel  = est_sum_e'(count_r[EST_SEL_W-1:0]);
   assign o_sum_mode = mode_r;
 
   always_ff @(posedge i_clk) begin
@@ -406,7 +377,7 @@ module tic_loop_solve
     end else begin
       rd_valid_r  <= o_sum_rd;
       sum_valid_r <= rd_valid_r;
-      pre_valid_r <= sum_valid_r && !sum_scan_r && sum_sel_r <= SUM_S2;
+      pre_valid_r <= sum_valid_r && !sum_scan_r;
     end
   end
 
@@ -450,38 +421,7 @@ module tic_loop_solve
 
     // rnd(x, n) is taken as (sh(x, n - 1) + 1) >>> 1, which holds for n <= 0 as well
     if (pre_valid_r) begin
-      norm_r[fit(pre_sel_r)] <= NORM_W'((pre_r + PRE_W'(1)) >>> 1);
-    end
-  end
-
-  // mirror test 2 (|MUre| + |MUim|) > MS, one wide add per stage
-  always_ff @(posedge i_clk) begin
-    if (sum_valid_r && sum_sel_r == SUM_MURE) begin
-      mirror_re_r <= magnitude(sum_r);
-    end
-    if (sum_valid_r && sum_sel_r == SUM_MUIM) begin
-      mirror_im_r <= magnitude(sum_r);
-    end
-    if (sum_valid_r && sum_sel_r == SUM_MS) begin
-      mirror_mag_r <= {1'b0, mirror_re_r} + {1'b0, mirror_im_r};
-      mirror_ms_r  <= sum_r;
-    end
-    if (mirror_cmp_r) begin
-      mirror_hold_r <= $signed({1'b0, mirror_mag_r, 1'b0}) > MIRROR_W'(mirror_ms_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mirror_cmp_r   <= 1'b0;
-      mirror_ready_r <= 1'b0;
-    end else begin
-      mirror_cmp_r <= sum_valid_r && sum_sel_r == SUM_MS;
-      if (phase_r == PH_LOAD) begin
-        mirror_ready_r <= 1'b0;
-      end else if (mirror_cmp_r) begin
-        mirror_ready_r <= 1'b1;
-      end
+      norm_r[pre_sel_r] <= NORM_W'((pre_r + PRE_W'(1)) >>> 1);
     end
   end
 
@@ -542,44 +482,44 @@ module tic_loop_solve
     operand_b = '0;
     case (issue_op)
       OP_D: begin
-        operand_a = norm_r[fit(SUM_S0)];
-        operand_b = norm_r[fit(SUM_S2)];
+        operand_a = norm_r[SUM_S0];
+        operand_b = norm_r[SUM_S2];
       end
       OP_SS: begin
-        operand_a = norm_r[fit(SUM_S1)];
-        operand_b = norm_r[fit(SUM_S1)];
+        operand_a = norm_r[SUM_S1];
+        operand_b = norm_r[SUM_S1];
       end
       OP_NARE_P: begin
-        operand_a = norm_r[fit(SUM_S2)];
-        operand_b = norm_r[fit(SUM_URE)];
+        operand_a = norm_r[SUM_S2];
+        operand_b = norm_r[SUM_URE];
       end
       OP_NARE_M: begin
-        operand_a = norm_r[fit(SUM_S1)];
-        operand_b = norm_r[fit(SUM_VRE)];
+        operand_a = norm_r[SUM_S1];
+        operand_b = norm_r[SUM_VRE];
       end
       OP_NAIM_P: begin
-        operand_a = norm_r[fit(SUM_S2)];
-        operand_b = norm_r[fit(SUM_UIM)];
+        operand_a = norm_r[SUM_S2];
+        operand_b = norm_r[SUM_UIM];
       end
       OP_NAIM_M: begin
-        operand_a = norm_r[fit(SUM_S1)];
-        operand_b = norm_r[fit(SUM_VIM)];
+        operand_a = norm_r[SUM_S1];
+        operand_b = norm_r[SUM_VIM];
       end
       OP_NBRE_P: begin
-        operand_a = norm_r[fit(SUM_S0)];
-        operand_b = norm_r[fit(SUM_VRE)];
+        operand_a = norm_r[SUM_S0];
+        operand_b = norm_r[SUM_VRE];
       end
       OP_NBRE_M: begin
-        operand_a = norm_r[fit(SUM_S1)];
-        operand_b = norm_r[fit(SUM_URE)];
+        operand_a = norm_r[SUM_S1];
+        operand_b = norm_r[SUM_URE];
       end
       OP_NBIM_P: begin
-        operand_a = norm_r[fit(SUM_S0)];
-        operand_b = norm_r[fit(SUM_VIM)];
+        operand_a = norm_r[SUM_S0];
+        operand_b = norm_r[SUM_VIM];
       end
       OP_NBIM_M: begin
-        operand_a = norm_r[fit(SUM_S1)];
-        operand_b = norm_r[fit(SUM_UIM)];
+        operand_a = norm_r[SUM_S1];
+        operand_b = norm_r[SUM_UIM];
       end
       OP_ARE, OP_AIM, OP_BRE, OP_BIM: begin
         operand_a = OP_W'(mantissa_out);
@@ -698,10 +638,8 @@ module tic_loop_solve
 
   // hold test
   // a negative S0 or S2 lies outside the range of its group and is tested before the shift
-  assign s0_pos = norm_r[fit(SUM_S0)] > 0;
-  assign s2_pos = norm_r[fit(SUM_S2)] > 0;
-  assign held_now = sums_zero_r || s0_neg_r || s2_neg_r || !s0_pos || !s2_pos || !det_pos_r ||
-      (7)'(det_lead_r) + (7)'(hold_log2_r) < (7)'(d_lead_r);
+  assign held_now = sums_zero_r || s0_neg_r || s2_neg_r || norm_r[SUM_S0] <= 0 ||
+      norm_r[SUM_S2] <= 0 || !det_pos_r || (7)'(det_lead_r) + (7)'(hold_log2_r) < (7)'(d_lead_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -715,7 +653,7 @@ module tic_loop_solve
 
   always_ff @(posedge i_clk) begin
     if (det_info_r) begin
-      held_r[mode_r] <= held_now || mirror_hold_r;
+      held_r[mode_r] <= held_now;
     end
   end
 
@@ -842,41 +780,7 @@ module tic_loop_solve
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !det_info_r |=> $stable(held_r));
 
   a_read_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_sum_rd |-> (phase_r == PH_PROD ? o_sum_sel >= SUM_MURE : o_sum_sel <= SUM_S2)
-        && o_sum_sel <= SUM_MS);
-
-  a_mirror_before_det :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) det_info_r |-> mirror_ready_r);
-
-  // mirror test of every mode in wide arithmetic, and the held mask of the run
-  logic signed [MIRROR_W:0] ref_mure_r;
-  logic signed [MIRROR_W:0] ref_muim_r;
-  logic        [ MODES-1:0] ref_mirror_r;
-
-  function automatic logic signed [MIRROR_W:0] abs_wide(input logic signed [MIRROR_W:0] value);
-    return value < 0 ? -value : value;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (phase_r == PH_IDLE && i_start) begin
-      ref_mirror_r <= '0;
-    end
-    if (sum_valid_r && sum_sel_r == SUM_MURE) begin
-      ref_mure_r <= (MIRROR_W + 1)'(sum_r);
-    end
-    if (sum_valid_r && sum_sel_r == SUM_MUIM) begin
-      ref_muim_r <= (MIRROR_W + 1)'(sum_r);
-    end
-    if (sum_valid_r && sum_sel_r == SUM_MS) begin
-      ref_mirror_r[mode_r] <= 2 * (abs_wide(ref_mure_r) + abs_wide(ref_muim_r)) >
-          (MIRROR_W + 1)'(sum_r);
-    end
-  end
-
-  a_mirror_in_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |-> (o_held & ref_mirror_r) == ref_mirror_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sum_rd |-> o_sum_sel <= SUM_S2);
 
   a_results_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy && !i_start |=> $stable(

@@ -266,9 +266,6 @@ package tic_pkg;
   localparam int EST_S2_W = 56;
 
   typedef struct packed {
-    logic signed [EST_U_W-1:0]  ms;
-    logic signed [EST_U_W-1:0]  mu_im;
-    logic signed [EST_U_W-1:0]  mu_re;
     logic signed [EST_S2_W-1:0] s2;
     logic signed [EST_V_W-1:0]  s1;
     logic signed [EST_U_W-1:0]  s0;
@@ -280,24 +277,20 @@ package tic_pkg;
 
   // epoch sums and solve results of the spectral estimator
   localparam int EST_SUM_W = 64;
-  localparam int EST_FIT_SUMS = 7;
-  localparam int EST_SUMS = 10;
-  localparam int EST_SEL_W = 4;
+  localparam int EST_SUMS = 7;
+  localparam int EST_SEL_W = 3;
   localparam int EST_HOLD_W = 6;
   localparam int EST_GE_W = 37;
   localparam int EST_TE_W = 35;
 
   typedef enum logic [EST_SEL_W-1:0] {
-    SUM_URE  = 4'd0,
-    SUM_UIM  = 4'd1,
-    SUM_VRE  = 4'd2,
-    SUM_VIM  = 4'd3,
-    SUM_S0   = 4'd4,
-    SUM_S1   = 4'd5,
-    SUM_S2   = 4'd6,
-    SUM_MURE = 4'd7,
-    SUM_MUIM = 4'd8,
-    SUM_MS   = 4'd9
+    SUM_URE = 3'd0,
+    SUM_UIM = 3'd1,
+    SUM_VRE = 3'd2,
+    SUM_VIM = 3'd3,
+    SUM_S0  = 3'd4,
+    SUM_S1  = 3'd5,
+    SUM_S2  = 3'd6
   } est_sum_e;
 
   // settings of the epoch update in the loop engine

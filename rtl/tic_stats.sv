@@ -699,16 +699,13 @@ module tic_stats
   // block sums in the order of the epoch sums, each sign-extended
   always_comb begin
     for (int m = 0; m < MODES; m++) begin
-      xspec_sum_wide[m][SUM_URE]  = BLK_SUM_W'(xspec_sum[m].u_re);
-      xspec_sum_wide[m][SUM_UIM]  = BLK_SUM_W'(xspec_sum[m].u_im);
-      xspec_sum_wide[m][SUM_VRE]  = BLK_SUM_W'(xspec_sum[m].v_re);
-      xspec_sum_wide[m][SUM_VIM]  = BLK_SUM_W'(xspec_sum[m].v_im);
-      xspec_sum_wide[m][SUM_S0]   = BLK_SUM_W'(xspec_sum[m].s0);
-      xspec_sum_wide[m][SUM_S1]   = BLK_SUM_W'(xspec_sum[m].s1);
-      xspec_sum_wide[m][SUM_S2]   = BLK_SUM_W'(xspec_sum[m].s2);
-      xspec_sum_wide[m][SUM_MURE] = BLK_SUM_W'(xspec_sum[m].mu_re);
-      xspec_sum_wide[m][SUM_MUIM] = BLK_SUM_W'(xspec_sum[m].mu_im);
-      xspec_sum_wide[m][SUM_MS]   = BLK_SUM_W'(xspec_sum[m].ms);
+      xspec_sum_wide[m][SUM_URE] = BLK_SUM_W'(xspec_sum[m].u_re);
+      xspec_sum_wide[m][SUM_UIM] = BLK_SUM_W'(xspec_sum[m].u_im);
+      xspec_sum_wide[m][SUM_VRE] = BLK_SUM_W'(xspec_sum[m].v_re);
+      xspec_sum_wide[m][SUM_VIM] = BLK_SUM_W'(xspec_sum[m].v_im);
+      xspec_sum_wide[m][SUM_S0]  = BLK_SUM_W'(xspec_sum[m].s0);
+      xspec_sum_wide[m][SUM_S1]  = BLK_SUM_W'(xspec_sum[m].s1);
+      xspec_sum_wide[m][SUM_S2]  = BLK_SUM_W'(xspec_sum[m].s2);
     end
   end
 

@@ -22,11 +22,9 @@
 namespace {
 
 constexpr int kModes = NUM_CH / 2;
-// ure, uim, vre, vim, s0, s1, s2, then the mirror sums mure, muim, ms
-constexpr int kSums = 10;
-constexpr int kFirstMirror = 7;
+constexpr int kSums = 7;
 constexpr int kN = kModes * kSums;
-constexpr int kBlkW[kSums] = {40, 40, 48, 48, 40, 48, 56, 40, 40, 40};
+constexpr int kBlkW[kSums] = {40, 40, 48, 48, 40, 48, 56};
 constexpr int kBlkPortW = 56;
 constexpr int kLanes = 16;
 constexpr int kSW = 13;
@@ -156,7 +154,6 @@ class Reference {
   long loop_epochs = 0;
   long first_epoch_end = -1;
   long sat_blocks = 0;
-  long mirror_reads = 0;
 
   uint32_t used() const { return first_ ? first_cnt_ : epoch_cnt_; }
   bool first() const { return first_; }
@@ -190,10 +187,7 @@ class Reference {
     const bool form_go = form_pending_ && !in.xspec_busy && !pass_run_ && !in.forming && !form;
 
     // read port, from the sums before this cycle's changes
-    if (in.rd_en) {
-      rd_data = static_cast<uint64_t>(epoch_[in.rd_mode * kSums + in.rd_sel]);
-      if (in.rd_sel >= kFirstMirror && rd_data != 0) ++mirror_reads;
-    }
+    if (in.rd_en) rd_data = static_cast<uint64_t>(epoch_[in.rd_mode * kSums + in.rd_sel]);
 
     // completion
     const int done_ent = (period - kCompletePeriods) & 3;
@@ -670,7 +664,6 @@ int main(int argc, char** argv) {
       t.need(r.first_count_max > 16, "blocks added to P after the 16th are counted");
       t.need(r.drops == r.reasons[kGap] + r.reasons[kEpoch], "only gap and epoch drops");
       t.need(r.folded_total > 0, "blocks are folded");
-      t.need(r.mirror_reads > 0, "mirror sums read back");
       return true;
     });
   });
@@ -724,7 +717,6 @@ int main(int argc, char** argv) {
     cfg.restart = 0.3;
     return b.run_case("restarts", cfg, [](Bench& t, const Reference& r) {
       t.need(r.reasons[kRestart] > 0, "blocks dropped at a restart");
-      t.need(r.mirror_reads > 0, "mirror sums read back");
       return true;
     });
   });

@@ -29,14 +29,13 @@ constexpr int kPassBudget = 2040;
 constexpr int kPassTimeout = 4000;
 
 // fields of est_blk_sums_t from the lsb up
-constexpr int kFields = 10;
-constexpr int kFieldW[kFields] = {40, 40, 48, 48, 40, 48, 56, 40, 40, 40};
-constexpr const char* kFieldName[kFields] = {"ure", "uim", "vre",  "vim",  "s0",
-                                             "s1",  "s2",  "mure", "muim", "ms"};
-constexpr int kSumsW = 440;
+constexpr int kFields = 7;
+constexpr int kFieldW[kFields] = {40, 40, 48, 48, 40, 48, 56};
+constexpr const char* kFieldName[kFields] = {"ure", "uim", "vre", "vim", "s0", "s1", "s2"};
+constexpr int kSumsW = 320;
 
 int64_t field_of(const sp::ModeSums& m, int field) {
-  const int64_t v[kFields] = {m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2, m.mure, m.muim, m.ms};
+  const int64_t v[kFields] = {m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2};
   return v[field];
 }
 
@@ -119,18 +118,6 @@ class Bench : public UnitBench<Vtic_est_xspec> {
       for (int t = 0; t < tones; ++t) v += amp[t] * std::cos(2.0 * M_PI * freq[t] * n + t);
       const long x = std::lround(v);
       s[n] = static_cast<int32_t>(std::clamp(x, -4096L, 4095L));
-    }
-    return sp::transform(s);
-  }
-
-  // a tone on bin f0 of the 512 with noise, whose images share bins when f0 is an odd multiple of L / 2
-  sp::Spectrum tone_spectrum(int f0, double amp, int noise) {
-    int32_t s[sp::kNb];
-    std::normal_distribution<double> gauss(0.0, noise);
-    const double phase = std::uniform_real_distribution<double>(0.0, 2.0 * M_PI)(rng_);
-    for (int n = 0; n < sp::kNb; ++n) {
-      const double v = gauss(rng_) + amp * std::cos(2.0 * M_PI * f0 * n / sp::kNb + phase);
-      s[n] = static_cast<int32_t>(std::clamp(std::lround(v), -4096L, 4095L));
     }
     return sp::transform(s);
   }
@@ -499,33 +486,6 @@ bool back_to_back(Bench& tb) {
 }
 
 // the same buffer read twice, weights partly rewritten between the passes
-// tones whose images share bins, where the mirror sums of the odd modes carry the tone's own
-// product; the model must see them nonzero for the case to test anything
-bool mirror_tone(Bench& tb) {
-  tb.begin("mirror_tone");
-  constexpr int kSpacing = sp::kNb / NUM_CH;
-  uint16_t r[256];
-  for (int i = 0; i < 4; ++i) {
-    if (i % 2 == 0) {
-      tb.formed_weights(r);
-    } else {
-      tb.random_weights(r);
-    }
-    tb.write_weights(r, 255);
-    const int f0 = (2 * tb.uniform(0, kModes - 1) + 1) * kSpacing / 2 + tb.uniform(-1, 1);
-    const sp::Spectrum y = tb.tone_spectrum(f0, tb.uniform(500, 3500), tb.uniform(0, 20));
-    const std::vector<sp::ModeSums> want = sp::block_sums(y, r, NUM_CH);
-    bool coherent = false;
-    for (int k = 1; k <= kModes; k += 2) {
-      coherent |= want[k - 1].ms > 0 && (want[k - 1].mure != 0 || want[k - 1].muim != 0);
-    }
-    if (!coherent) tb.error("no odd mode with mirror sums at bin %d", f0);
-    tb.write_spectrum(i & 1, y, true, 1);
-    tb.pass(i & 1, y, r, false);
-  }
-  return tb.end();
-}
-
 bool repeat_pass(Bench& tb) {
   tb.begin("repeat_pass");
   uint16_t r[256];
@@ -555,7 +515,6 @@ int main(int argc, char** argv) {
   Bench tb(static_cast<uint32_t>(seed_plusarg()));
   const std::vector<Case> cases = {random_spectrum, extreme_spectrum, weight_edges,
                                    formed_weights,  sparse_spectrum,  bin_order,
-                                   reset_weights,   back_to_back,     mirror_tone,
-                                   repeat_pass};
+                                   reset_weights,   back_to_back,     repeat_pass};
   return run_cases(tb, cases);
 }

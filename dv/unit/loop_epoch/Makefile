@@ -3,7 +3,7 @@ BUILD_DIR ?= $(ROOT)/build/loop_epoch
 
 # NUM_CH of the three builds
 SETS := 4 8 16
-CASES_PER_SET := 4
+CASES_PER_SET := 3
 
 RTL := -f rtl/tic.f
 VERILATOR_FLAGS := -Wno-UNUSEDPARAM

@@ -25,9 +25,7 @@ namespace sp = tic::spectral;
 
 constexpr int kDataW = 12;
 constexpr int kModes = NUM_CH / 2;
-// the seven fit sums, read twice per mode, then the mirror sums, read once
-constexpr int kSums = 10;
-constexpr int kFitSums = 7;
+constexpr int kSums = 7;
 constexpr int kChW = NUM_CH == 4 ? 2 : NUM_CH == 8 ? 3 : 4;
 constexpr int kAccW = 48;
 constexpr int kOffW = 24;
@@ -59,7 +57,7 @@ struct Job {
 };
 
 int64_t field(const sp::ModeSums& m, int sel) {
-  const int64_t f[kSums] = {m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2, m.mure, m.muim, m.ms};
+  const int64_t f[kSums] = {m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2};
   return f[sel];
 }
 
@@ -257,7 +255,7 @@ class Bench : public UnitBench<Vtic_loop> {
     return e;
   }
 
-  // modes in order, each with its fit sums read twice and its mirror sums once
+  // modes in order, each sum read twice at a run that ends an epoch and never otherwise
   void check_reads(bool epoch) {
     int count[kModes][kSums] = {};
     int last_mode = 0;
@@ -274,7 +272,7 @@ class Bench : public UnitBench<Vtic_loop> {
     check(ordered, "modes read out of order");
     for (int k = 0; k < kModes; ++k) {
       for (int s = 0; s < kSums; ++s) {
-        const int want = !epoch ? 0 : s < kFitSums ? 2 : 1;
+        const int want = epoch ? 2 : 0;
         check(count[k][s] == want, "mode %d sum %d read %d times, expected %d", k + 1, s,
               count[k][s], want);
       }
@@ -406,15 +404,6 @@ sp::ModeSums mode_sums(std::mt19937& rng, double gain, double beta) {
   return m;
 }
 
-// mirror sums around the hold point 2 (|MUre| + |MUim|) = MS, exactly on it when edge is 0
-void mirror_sums(std::mt19937& rng, sp::ModeSums* m, int edge) {
-  const int e = static_cast<int>(irand(rng, 0, 60));
-  const int64_t lim = int64_t{1} << e;
-  m->mure = irand(rng, -lim, lim);
-  m->muim = irand(rng, -lim, lim);
-  m->ms = 2 * (std::llabs(m->mure) + std::llabs(m->muim)) - edge;
-}
-
 Job random_job(std::mt19937& rng, double scale) {
   Job j;
   const int win_log2 = static_cast<int>(irand(rng, 12, 16));
@@ -445,10 +434,7 @@ Job random_job(std::mt19937& rng, double scale) {
   j.est.conv_epochs = static_cast<unsigned>(irand(rng, 0, 3));
   j.enables = static_cast<unsigned>(irand(rng, 0, 7));
   j.epoch = irand(rng, 0, 2) == 0;
-  for (auto& m : j.sums) {
-    m = mode_sums(rng, 0.02 * scale, 0.001 * scale);
-    if (irand(rng, 0, 3) == 0) mirror_sums(rng, &m, static_cast<int>(irand(rng, -1, 1)));
-  }
+  for (auto& m : j.sums) m = mode_sums(rng, 0.02 * scale, 0.001 * scale);
   return j;
 }
 
@@ -528,49 +514,11 @@ bool epoch_convergence(Bench& tb) {
   return tb.end();
 }
 
-// modes held by their mirror sums alone, on both sides of the hold point, every mode held at
-// times, and the largest mirror sums
-bool mirror_hold(Bench& tb) {
-  tb.begin("mirror_hold");
-  int mirror_only = 0;
-  int kept = 0;
-  for (int i = 0; i < 120; ++i) {
-    Job j = random_job(tb.rng(), 1.0);
-    j.epoch = i % 4 != 3;
-    j.enables = 7;
-    for (auto& m : j.sums) {
-      m = mode_sums(tb.rng(), 0.02, 0.001);
-      const int pick = static_cast<int>(irand(tb.rng(), 0, 5));
-      if (pick < 3) mirror_sums(tb.rng(), &m, pick - 1);
-      if (pick == 3 || i % 10 == 9) mirror_sums(tb.rng(), &m, 1);
-      if (pick == 4 && i % 2 == 0) {
-        m.mure = i % 4 == 0 ? INT64_MIN : INT64_MAX;
-        m.muim = INT64_MIN;
-        m.ms = INT64_MAX;
-      }
-      if (j.epoch) {
-        sp::ModeSums plain = m;
-        plain.mure = plain.muim = plain.ms = 0;
-        const bool held = sp::solve_mode(m, static_cast<int>(j.est.hold_log2)).held;
-        const bool held_plain = sp::solve_mode(plain, static_cast<int>(j.est.hold_log2)).held;
-        if (held && !held_plain) ++mirror_only;
-        if (!held && (m.mure != 0 || m.muim != 0)) ++kept;
-      }
-    }
-    tb.run(j);
-  }
-  tb.check(mirror_only > 20 * kModes, "only %d modes held by the mirror sums alone", mirror_only);
-  tb.check(kept > 5 * kModes, "only %d modes kept with nonzero mirror sums", kept);
-  std::printf("  mirror_hold: %d modes held by the mirror test alone, %d kept beside it\n",
-              mirror_only, kept);
-  return tb.end();
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Bench tb(static_cast<uint32_t>(seed_plusarg()));
-  const std::vector<Case> cases = {random_runs, cold_schedule, epoch_convergence, mirror_hold};
+  const std::vector<Case> cases = {random_runs, cold_schedule, epoch_convergence};
   return run_cases(tb, cases);
 }

@@ -24,9 +24,7 @@ namespace {
 namespace sp = tic::spectral;
 
 constexpr int kModes = NUM_CH / 2;
-// the seven fit sums, read twice per mode, then the mirror sums, read once
-constexpr int kSums = 10;
-constexpr int kFitSums = 7;
+constexpr int kSums = 7;
 constexpr int kGeW = 37;
 constexpr int kTeW = 35;
 constexpr int kHoldMax = 63;
@@ -50,8 +48,7 @@ long expected_cycles() {
 }
 
 int64_t* field(sp::ModeSums& m, int sel) {
-  int64_t* f[kSums] = {&m.ure, &m.uim, &m.vre, &m.vim, &m.s0,
-                       &m.s1,  &m.s2,  &m.mure, &m.muim, &m.ms};
+  int64_t* f[kSums] = {&m.ure, &m.uim, &m.vre, &m.vim, &m.s0, &m.s1, &m.s2};
   return f[sel];
 }
 
@@ -239,9 +236,7 @@ class Bench : public UnitBench<Vtic_loop_solve> {
           expected_cycles());
     for (int k = 0; k < kModes; ++k) {
       for (int s = 0; s < kSums; ++s) {
-        const int want = s < kFitSums ? 2 : 1;
-        check(reads_[k][s] == want, "mode %d sum %d read %d times, expected %d", k, s,
-              reads_[k][s], want);
+        check(reads_[k][s] == 2, "mode %d sum %d read %d times", k, s, reads_[k][s]);
       }
     }
     check(reads_in_order_, "modes read out of order");
@@ -300,8 +295,8 @@ class Bench : public UnitBench<Vtic_loop_solve> {
     for (int k = 0; k < kModes; ++k) {
       const sp::ModeSums& m = sums_[k];
       std::printf("    mode %d: %" PRId64 " %" PRId64 " %" PRId64 " %" PRId64 " %" PRId64
-                  " %" PRId64 " %" PRId64 ", mirror %" PRId64 " %" PRId64 " %" PRId64 "\n",
-                  k + 1, m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2, m.mure, m.muim, m.ms);
+                  " %" PRId64 " %" PRId64 "\n",
+                  k + 1, m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2);
     }
   }
 
@@ -355,11 +350,9 @@ bool random_full(Bench& tb) {
   tb.begin("random_full");
   for (int run = 0; run < 300; ++run) {
     for (auto& m : tb.sums()) {
-      // mirror sums in a quarter of the modes, which they hold more often than not
-      const int sums = tb.rng()() % 4 == 0 ? kSums : kFitSums;
-      for (int s = 0; s < kSums; ++s) *field(m, s) = s < sums ? random_wide(tb.rng()) : 0;
-      if (tb.rng()() % 8 == 0) *field(m, tb.rng()() % sums) = INT64_MIN;
-      if (tb.rng()() % 8 == 0) *field(m, tb.rng()() % sums) = INT64_MAX;
+      for (int s = 0; s < kSums; ++s) *field(m, s) = random_wide(tb.rng());
+      if (tb.rng()() % 8 == 0) *field(m, tb.rng()() % kSums) = INT64_MIN;
+      if (tb.rng()() % 8 == 0) *field(m, tb.rng()() % kSums) = INT64_MAX;
     }
     tb.solve_and_compare(tb.rng()() % (kHoldMax + 1));
   }
@@ -493,66 +486,6 @@ bool hold_kinds(Bench& tb) {
   tb.solve_and_compare(8, &r);
   tb.check(r.held == (1u << kModes) - 1 && !r.update, "all-zero sums not held");
   for (int c = 0; c < NUM_CH; ++c) tb.check(r.ge[c] == 0 && r.te[c] == 0, "estimate not zero");
-  return tb.end();
-}
-
-// mirror sums on both sides of the hold point 2 (|MUre| + |MUim|) = MS of solvable modes, the
-// 64-bit extremes where the left side reaches 2^65, and runs with every mode held by them
-bool mirror_hold(Bench& tb) {
-  tb.begin("mirror_hold");
-  std::mt19937& rng = tb.rng();
-  int mirror_only = 0;
-  int kept = 0;
-  for (int run = 0; run < 200; ++run) {
-    for (auto& m : tb.sums()) {
-      m = random_solvable(rng);
-      const int e = rng() % 62;
-      const int64_t lim = int64_t{1} << e;
-      const auto draw = [&]() {
-        return static_cast<int64_t>(((static_cast<uint64_t>(rng()) << 32) | rng()) %
-                                    static_cast<uint64_t>(2 * lim + 1)) -
-               lim;
-      };
-      m.mure = draw();
-      m.muim = draw();
-      const int64_t twice = 2 * (std::llabs(m.mure) + std::llabs(m.muim));
-      switch (run % 5 == 4 ? 3 : static_cast<int>(rng() % 6)) {
-        case 0:
-          m.ms = twice - 1;
-          break;
-        case 1:
-          m.ms = twice;
-          break;
-        case 2:
-          m.ms = twice + 1;
-          break;
-        case 3:
-          m.ms = twice / 3 - 1;
-          break;
-        case 4:
-          m.mure = rng() % 2 ? INT64_MIN : INT64_MAX;
-          m.muim = INT64_MIN;
-          m.ms = INT64_MAX;
-          break;
-        default:
-          m.mure = m.muim = m.ms = 0;
-          break;
-      }
-      sp::ModeSums plain = m;
-      plain.mure = plain.muim = plain.ms = 0;
-      const bool held = mode_estimate(m, 40).held;
-      if (held && !mode_estimate(plain, 40).held) ++mirror_only;
-      if (!held && (m.mure != 0 || m.muim != 0)) ++kept;
-    }
-    Result r;
-    tb.solve_and_compare(40, &r);
-    if (run % 5 == 4) tb.check(!r.update, "update with every mode held by its mirror sums");
-  }
-  tb.check(mirror_only > 60 * kModes, "only %d modes held by the mirror test alone",
-           mirror_only);
-  tb.check(kept > 30 * kModes, "only %d modes kept with nonzero mirror sums", kept);
-  std::printf("  mirror_hold: %d modes held by the mirror test alone, %d kept beside it\n",
-              mirror_only, kept);
   return tb.end();
 }
 
@@ -717,22 +650,18 @@ struct Tone {
   double phase;
 };
 
-// a white floor 50 dB under the bands fills the mirror bins, which would otherwise hold only the
-// rounding of the transform, and the floor bias of ure and uim would then trip the mirror hold
 struct Traffic {
   std::vector<Tone> tones;
-  double floor_rms;
   double gain[NUM_CH];
   double skew[NUM_CH];
 };
 
-void capture(const Traffic& t, int64_t start, int32_t s[sp::kNb], std::mt19937& rng) {
+void capture(const Traffic& t, int64_t start, int32_t s[sp::kNb]) {
   const double pi = std::acos(-1.0);
-  std::normal_distribution<double> white(0.0, t.floor_rms);
   for (int n = 0; n < sp::kNb; ++n) {
     const int c = n % NUM_CH;
     const double time = static_cast<double>(start + n) + t.skew[c];
-    double v = white(rng);
+    double v = 0;
     for (const Tone& tone : t.tones) v += tone.amp * std::cos(2 * pi * tone.freq * time + tone.phase);
     v *= 1 + t.gain[c];
     const double q = std::round(v);
@@ -749,14 +678,14 @@ std::vector<sp::ModeSums> epoch_sums(const Traffic& t, int blocks, int floor_log
   for (auto& v : p) v = 0;
   int64_t start = static_cast<int64_t>(rng() % 4096) * 16;
   for (int b = 0; b < 16; ++b, start += 2048 * 16) {
-    capture(t, start, s, rng);
+    capture(t, start, s);
     sp::power_add(p, sp::transform(s));
   }
   sp::form_weights(p, NUM_CH, floor_log2, r);
   std::vector<sp::ModeSums> sums(kModes, sp::ModeSums{});
   bool sat = false;
   for (int b = 0; b < blocks; ++b, start += 2048 * 16) {
-    capture(t, start, s, rng);
+    capture(t, start, s);
     const sp::Spectrum y = sp::transform(s);
     const std::vector<sp::ModeSums> blk = sp::block_sums(y, r, NUM_CH);
     for (int k = 0; k < kModes; ++k) {
@@ -772,7 +701,6 @@ Traffic make_traffic(std::mt19937& rng, double gain_amp, double skew_amp, double
                      double hi_freq, double rms) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   Traffic t;
-  t.floor_rms = rms / 300;
   const int count = 96;
   for (int i = 0; i < count; ++i) {
     const double f = lo_freq + (hi_freq - lo_freq) * unit(rng);
@@ -786,40 +714,16 @@ Traffic make_traffic(std::mt19937& rng, double gain_amp, double skew_amp, double
 }
 
 // residuals of the traffic without their channel mean, in the units of ge and te
-// residuals of the traffic without their channel mean and without the held modes, in the units
-// of ge and te
-void truth(const Traffic& t, unsigned held, double ge[], double te[]) {
-  using cplx = std::complex<double>;
-  const double pi = std::acos(-1.0);
+void truth(const Traffic& t, double ge[], double te[]) {
   double gm = 0;
   double tm = 0;
   for (int c = 0; c < NUM_CH; ++c) {
     gm += t.gain[c] / NUM_CH;
     tm += t.skew[c] / NUM_CH;
   }
-  double g[NUM_CH];
-  double k_skew[NUM_CH];
   for (int c = 0; c < NUM_CH; ++c) {
-    g[c] = t.gain[c] - gm;
-    k_skew[c] = t.skew[c] - tm;
-  }
-  for (int k = 1; k <= kModes; ++k) {
-    if (!(held & (1u << (k - 1)))) continue;
-    cplx ag = 0;
-    cplx ak = 0;
-    for (int c = 0; c < NUM_CH; ++c) {
-      ag += t.gain[c] * std::polar(1.0 / NUM_CH, -2 * pi * k * c / NUM_CH);
-      ak += t.skew[c] * std::polar(1.0 / NUM_CH, -2 * pi * k * c / NUM_CH);
-    }
-    const double mult = k < kModes ? 2 : 1;
-    for (int c = 0; c < NUM_CH; ++c) {
-      g[c] -= mult * std::real(ag * std::polar(1.0, 2 * pi * k * c / NUM_CH));
-      k_skew[c] -= mult * std::real(ak * std::polar(1.0, 2 * pi * k * c / NUM_CH));
-    }
-  }
-  for (int c = 0; c < NUM_CH; ++c) {
-    ge[c] = std::ldexp(g[c], 28);
-    te[c] = std::ldexp(k_skew[c], 26);
+    ge[c] = std::ldexp(t.gain[c] - gm, 28);
+    te[c] = std::ldexp(t.skew[c] - tm, 26);
   }
 }
 
@@ -853,21 +757,14 @@ bool realistic(Bench& tb) {
     tb.sums() = epoch_sums(t, 32, kFloorLog2, tb.rng());
     Result r;
     if (!tb.solve_and_compare(12, &r)) continue;
-    // the bands leave little but the floor in the mirror bins of the odd modes, where the floor of
-    // the fold's shift biases MU, so the mirror test may hold an odd mode; even modes have no
-    // mirror pairs
-    unsigned even = 0;
-    for (int k = 2; k <= kModes; k += 2) even |= 1u << (k - 1);
-    tb.check(r.update, "every mode held (%x)", r.held);
-    tb.check((r.held & even) == 0, "an even mode of broadband traffic held (%x)", r.held);
-    if (r.held != 0) std::printf("  realistic: run %d held modes %x\n", run, r.held);
+    tb.check(r.held == 0 && r.update, "a mode of broadband traffic held (%x)", r.held);
 
     const DoubleSolve dbl = double_solve(tb.sums(), r.held);
     double ge_true[NUM_CH];
     double te_true[NUM_CH];
     double ge_scale = 0;
     double te_scale = 0;
-    truth(t, r.held, ge_true, te_true);
+    truth(t, ge_true, te_true);
     for (int c = 0; c < NUM_CH; ++c) {
       ge_scale = std::max(ge_scale, std::fabs(ge_true[c]));
       te_scale = std::max(te_scale, std::fabs(te_true[c]));
@@ -927,7 +824,7 @@ bool protocol(Bench& tb) {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Bench tb(static_cast<uint32_t>(seed_plusarg()));
-  const std::vector<Case> cases = {protocol,     random_full, random_posed, hold_kinds,
-                                   group_shifts, saturation,  realistic,    mirror_hold};
+  const std::vector<Case> cases = {protocol,   random_full, random_posed, hold_kinds,
+                                   group_shifts, saturation,  realistic};
   return run_cases(tb, cases);
 }
