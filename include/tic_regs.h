@@ -100,12 +100,14 @@
 #define TIC_EST_CFG_EST_COLD_LOG2(v) (((uint32_t)(v) & 0xFu) << 8)
 #define TIC_EST_CFG_FLOOR_LOG2(v)    (((uint32_t)(v) & 0x1Fu) << 16)
 #define TIC_EST_CFG_HOLD_LOG2(v)     (((uint32_t)(v) & 0x1Fu) << 24)
+#define TIC_EST_CFG_RESET            0x06100404u
 
 /* EST_SCHED */
 #define TIC_EST_SCHED_KG_COLD(v)     ((uint32_t)(v) & 0x3u)
 #define TIC_EST_SCHED_KS_COLD(v)     (((uint32_t)(v) & 0x3u) << 8)
 #define TIC_EST_SCHED_N_COLD(v)      (((uint32_t)(v) & 0xFu) << 16)
 #define TIC_EST_SCHED_CONV_EPOCHS(v) (((uint32_t)(v) & 0xFu) << 24)
+#define TIC_EST_SCHED_RESET          0x03060000u
 
 /* EST_HELD, mode k = 1 .. NUM_CH / 2 */
 #define TIC_EST_HELD_MODE(k)     (1u << ((k) - 1))

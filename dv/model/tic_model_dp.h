@@ -6,6 +6,8 @@
 #include <deque>
 #include <vector>
 
+#include "tic_regs.h"
+
 namespace tic {
 
 constexpr int kDpLanes = 16;
@@ -62,8 +64,8 @@ uint32_t conv_off_reset(int data_w);
 constexpr uint32_t kStepReset = 0x00010104u;
 constexpr uint32_t kEstCfgMask = 0x1F1F0F0Fu;
 constexpr uint32_t kEstSchedMask = 0x0F0F0303u;
-constexpr uint32_t kEstCfgReset = 0x06100404u;
-constexpr uint32_t kEstSchedReset = 0x03060000u;
+constexpr uint32_t kEstCfgReset = TIC_EST_CFG_RESET;
+constexpr uint32_t kEstSchedReset = TIC_EST_SCHED_RESET;
 inline unsigned est_log2_of(uint32_t cfg) { return cfg & 0xFu; }
 inline unsigned est_cold_log2_of(uint32_t cfg) { return (cfg >> 8) & 0xFu; }
 inline unsigned floor_log2_of(uint32_t cfg) { return (cfg >> 16) & 0x1Fu; }
