@@ -333,18 +333,14 @@ bool case_block_sums() {
       const std::vector<ModeSums> got = block_sums(y, r, m);
       if (static_cast<int>(got.size()) != m / 2) error("%zu modes at NUM_CH %d", got.size(), m);
       for (int k = 1; k <= m / 2; ++k) {
-        double ref[10] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+        double ref[7] = {0, 0, 0, 0, 0, 0, 0};
         int pairs = 0;
-        int mirrors = 0;
         for (int f = 0; f < kNb; ++f) {
           const int g = (f + k * kNb / m) % kNb;
           const bool fm = (f % (kNb / m) <= 2) || (f % (kNb / m) >= kNb / m - 2);
           const bool gm = (g % (kNb / m) <= 2) || (g % (kNb / m) >= kNb / m - 2);
           if (fm || gm) continue;
           ++pairs;
-          const int e = (2 * f + k * kNb / m) % kNb;
-          const bool mirror = e <= 4 || e >= kNb - 4;
-          mirrors += mirror;
           const cplx cc = bin_at(y, g) * std::conj(bin_at(y, f));
           const double rg = g <= 256 ? r[g % 256] : r[512 - g];
           const double nu = f < 256 ? f : f - 512;
@@ -356,29 +352,22 @@ bool case_block_sums() {
           ref[4] += w;
           ref[5] += nu * w;
           ref[6] += nu * nu * w;
-          if (mirror) {
-            ref[7] += rg * cc.real() / 65536.0;
-            ref[8] += rg * cc.imag() / 65536.0;
-            ref[9] += w;
-          }
         }
-        if (mirrors > 10) error("NUM_CH %d mode %d: %d mirror pairs", m, k, mirrors);
-        if (k % 2 == 1 && mirrors == 0) error("NUM_CH %d mode %d: no mirror pair", m, k);
         const ModeSums& s = got[k - 1];
-        const int64_t v[10] = {s.ure, s.uim, s.vre, s.vim, s.s0, s.s1, s.s2, s.mure, s.muim, s.ms};
+        const int64_t v[7] = {s.ure, s.uim, s.vre, s.vim, s.s0, s.s1, s.s2};
         // each term is floored once, so it is at most one unit, times |nu| or nu^2, below the exact value
-        const double slack[10] = {1.0 * pairs,   1.0 * pairs, 256.0 * pairs, 256.0 * pairs, 1.0 * pairs,
-                                  256.0 * pairs, 65536.0 * pairs, 1.0 * mirrors, 1.0 * mirrors, 1.0 * mirrors};
-        const int width[10] = {40, 40, 48, 48, 40, 48, 56, 40, 40, 40};
-        const char* names[10] = {"bUre", "bUim", "bVre", "bVim", "bS0", "bS1", "bS2", "bMUre", "bMUim", "bMS"};
-        for (int i = 0; i < 10; ++i) {
+        const double slack[7] = {1.0 * pairs, 1.0 * pairs, 256.0 * pairs, 256.0 * pairs,
+                                 1.0 * pairs, 256.0 * pairs, 65536.0 * pairs};
+        const int width[7] = {40, 40, 48, 48, 40, 48, 56};
+        const char* names[7] = {"bUre", "bUim", "bVre", "bVim", "bS0", "bS1", "bS2"};
+        for (int i = 0; i < 7; ++i) {
           if (std::abs(static_cast<double>(v[i]) - ref[i]) > slack[i] + 1e-12 * std::abs(ref[i]))
             error("NUM_CH %d mode %d %s = %ld, double %.1f", m, k, names[i], static_cast<long>(v[i]), ref[i]);
           const int64_t top = (int64_t{1} << (width[i] - 1));
           if (v[i] >= top || v[i] < -top)
             error("NUM_CH %d mode %d %s = %ld does not fit %d bits", m, k, names[i], static_cast<long>(v[i]), width[i]);
         }
-        if (s.s0 < 0 || s.s2 < 0 || s.ms < 0) error("negative bS0, bS2 or bMS");
+        if (s.s0 < 0 || s.s2 < 0) error("negative bS0 or bS2");
       }
     }
   }
@@ -508,6 +497,38 @@ bool case_weights() {
   return errors == 0;
 }
 
+// a lone tone on a bin: at FLOOR_LOG2 16 every bin of its main lobe has P above (2^16 - 1) F
+// and gets r = 0, so its own product never enters the sums
+bool case_tone_lobe_weights() {
+  const double bins[] = {32.0, 96.0, 160.0, 101.0, 57.0};
+  for (double bin : bins) {
+    uint64_t p[256] = {};
+    const double phase = uniform(0, 2 * kPi);
+    for (int b = 0; b < 16; ++b) {
+      int32_t s[kNb];
+      for (int n = 0; n < kNb; ++n)
+        s[n] = clip13(3900.0 * std::cos(2 * kPi * bin * n / kNb + phase) + uniform(-2, 2));
+      power_add(p, transform(s));
+    }
+    uint16_t r[256];
+    form_weights(p, 8, 16, r);
+    long double total = 0;
+    for (int f = 1; f < 256; ++f)
+      if (!masked(f, 8)) total += p[f];
+    const long double floor_level = std::max(1.0L, std::floor(total / std::ldexp(1.0L, 24)));
+    const int centre = static_cast<int>(bin);
+    for (int f = centre - 2; f <= centre + 2; ++f) {
+      if (masked(f, 8)) continue;
+      if (p[f] <= 65535.0L * floor_level) error("bin %.0f: P[%d] not above (2^16 - 1) F", bin, f);
+      if (r[f] != 0) error("bin %.0f: lobe bin %d has r = %u", bin, f, r[f]);
+    }
+    int open = 0;
+    for (int f = 1; f < 256; ++f) open += r[f] != 0;
+    if (open < 100) error("bin %.0f: only %d bins with a weight", bin, open);
+  }
+  return errors == 0;
+}
+
 // double solve of the normal equations
 
 struct DoubleSolve {
@@ -556,7 +577,7 @@ void solve_tolerance(const ModeSums& sums, const DoubleSolve& d, double* tol_a, 
 
 bool case_solve_sums() {
   // held cases
-  const ModeSums zero{};
+  const ModeSums zero{0, 0, 0, 0, 0, 0, 0};
   if (!solve_mode(zero, kHoldLog2).held) error("zero sums not held");
   const ModeSums no_s0{100, 0, 0, 0, 0, 0, 1000};
   if (!solve_mode(no_s0, kHoldLog2).held) error("S0 = 0 not held");
@@ -630,172 +651,6 @@ bool case_solve_sums() {
     if (e.held) error("corner sums held");
     const double want = static_cast<double>(x) / static_cast<double>(INT64_MAX) * std::ldexp(1.0, 28);
     if (std::abs(e.are - std::max(-2147483648.0, std::min(2147483647.0, want))) > 1024) error("corner A %ld", static_cast<long>(e.are));
-  }
-  return errors == 0;
-}
-
-// well-conditioned sums with a small a and beta, to which the mirror sums are added
-ModeSums plain_sums() {
-  ModeSums m;
-  m.s0 = int64_t{1} << 40;
-  m.s2 = int64_t{1} << 54;
-  m.s1 = int64_t{1} << 45;
-  m.ure = int64_t{1} << 30;
-  m.uim = -(int64_t{1} << 29);
-  m.vre = int64_t{1} << 36;
-  m.vim = int64_t{1} << 35;
-  return m;
-}
-
-bool mirror_compare_case(const char* what, int64_t mure, int64_t muim, int64_t ms, bool want) {
-  ModeSums m = plain_sums();
-  m.mure = mure;
-  m.muim = muim;
-  m.ms = ms;
-  const ModeEst e = solve_mode(m, kHoldLog2);
-  if (mirror_hold(m) != want || e.held != want) {
-    error("%s: mirror hold %d, solve held %d, expected %d", what, mirror_hold(m), e.held, want);
-    return false;
-  }
-  if (e.held && (e.are || e.aim || e.bre || e.bim)) error("%s: held mode with a nonzero estimate", what);
-  return true;
-}
-
-// tone blocks at NUM_CH 8 with a small gain and skew mismatch. The reference forms the mirror
-// sums from the same spectrum in double precision, without the floor of each term, so the model
-// may differ from it by less than one unit of the block scale per term.
-struct MirrorRun {
-  std::vector<ModeSums> epoch;
-  std::vector<cplx> mu;  // double chain at the scale of the epoch sums
-  std::vector<double> ms;
-  std::vector<double> tol;  // of each part and of MS
-};
-
-MirrorRun mirror_run(double bin, bool same_phase, int blocks) {
-  constexpr int m = 8;
-  const int spacing = kNb / m;
-  std::vector<double> gain(m);
-  std::vector<double> skew(m);
-  for (int c = 0; c < m; ++c) {
-    gain[c] = uniform(-2e-3, 2e-3);
-    skew[c] = uniform(-2e-3, 2e-3);
-  }
-  const double phase0 = uniform(0, 2 * kPi);
-  auto block = [&](int32_t s[kNb]) {
-    const double phase = same_phase ? phase0 : uniform(0, 2 * kPi);
-    for (int n = 0; n < kNb; ++n) {
-      const int c = n % m;
-      const double v = 3000.0 * std::cos(2 * kPi * bin * (n + skew[c]) / kNb + phase) + uniform(-4, 4);
-      s[n] = clip13((1.0 + gain[c]) * v);
-    }
-  };
-
-  uint64_t p[256] = {};
-  for (int b = 0; b < 16; ++b) {
-    int32_t s[kNb];
-    block(s);
-    power_add(p, transform(s));
-  }
-  uint16_t r[256];
-  form_weights(p, m, kFloorLog2, r);
-
-  MirrorRun run;
-  run.epoch.assign(m / 2, ModeSums{});
-  run.mu.assign(m / 2, 0.0);
-  run.ms.assign(m / 2, 0.0);
-  run.tol.assign(m / 2, 0.0);
-  bool sat = false;
-  for (int b = 0; b < blocks; ++b) {
-    int32_t s[kNb];
-    block(s);
-    const Spectrum y = transform(s);
-    const double unit = std::ldexp(1.0, 2 * y.exp - 16);
-    for (int k = 1; k <= m / 2; ++k) {
-      for (int f = 0; f < kNb; ++f) {
-        const int g = (f + k * spacing) % kNb;
-        const int e = (2 * f + k * spacing) % kNb;
-        if (masked(f, m) || masked(g, m) || (e > 4 && e < kNb - 4)) continue;
-        const int gi = g <= 256 ? g : kNb - g;
-        const double rg = gi == 256 ? 0.0 : r[gi];
-        const double scale = rg / 65536.0 * unit;
-        run.mu[k - 1] += scale * bin_at(y, g) * std::conj(bin_at(y, f));
-        run.ms[k - 1] += scale * std::norm(bin_at(y, f));
-        run.tol[k - 1] += unit;
-      }
-      // the fold floors once more when it shifts right
-      if (unit < 1.0) run.tol[k - 1] += 1.0;
-    }
-
-    const std::vector<ModeSums> bs = block_sums(y, r, m);
-    for (int k = 0; k < m / 2; ++k) {
-      run.epoch[k].mure = fold(run.epoch[k].mure, bs[k].mure, y.exp, &sat);
-      run.epoch[k].muim = fold(run.epoch[k].muim, bs[k].muim, y.exp, &sat);
-      run.epoch[k].ms = fold(run.epoch[k].ms, bs[k].ms, y.exp, &sat);
-    }
-  }
-  if (sat) error("mirror sums saturated");
-  return run;
-}
-
-bool case_mirror_hold() {
-  // the compare at its edges: 2 (|MUre| + |MUim|) reaches 2^65, so it needs 66 bits
-  mirror_compare_case("zero mirror sums", 0, 0, 0, false);
-  mirror_compare_case("at the threshold", 1000, -3000, 8000, false);
-  mirror_compare_case("one below the threshold", 1000, -3000, 7999, true);
-  mirror_compare_case("|MU| far below MS", 1, 1, 5, false);
-  mirror_compare_case("most negative parts", INT64_MIN, INT64_MIN, INT64_MAX, true);
-  mirror_compare_case("parts at 2^62", int64_t{1} << 62, -(int64_t{1} << 62), INT64_MAX, true);
-  mirror_compare_case("sum of parts below MS / 2", (int64_t{1} << 61) - 1, -(int64_t{1} << 61), INT64_MAX, false);
-  mirror_compare_case("largest MS", INT64_MAX / 4, INT64_MAX / 4, INT64_MAX, false);
-
-  // coherent: a tone at exactly fs/16 keeps its phase from block to block, its own product sits
-  // in the mirror bins of mode 1, and mode 1 is held
-  const MirrorRun coherent = mirror_run(32.0, true, 32);
-  // the same tone with a new phase in every block averages towards 0
-  const MirrorRun random_phase = mirror_run(32.0, false, 256);
-  // a tone away from every mirror bin leaves them nearly empty
-  const MirrorRun away = mirror_run(101.0, true, 32);
-
-  struct Row {
-    const char* name;
-    const MirrorRun* run;
-    int want_mode1;  // 1 held, 0 kept, -1 not decided by the double chain
-  };
-  const Row rows[] = {
-      {"coherent fs/16", &coherent, 1},
-      {"random phase fs/16", &random_phase, 0},
-      {"tone at bin 101", &away, -1},
-  };
-  for (const Row& row : rows) {
-    const MirrorRun& run = *row.run;
-    for (int k = 0; k < 4; ++k) {
-      const ModeSums& e = run.epoch[k];
-      const double dre = std::abs(e.mure - run.mu[k].real());
-      const double dim = std::abs(e.muim - run.mu[k].imag());
-      const double dms = std::abs(e.ms - run.ms[k]);
-      if (dre > run.tol[k] || dim > run.tol[k] || dms > run.tol[k])
-        error("%s mode %d: MU %ld %ld MS %ld, double %.1f %.1f %.1f, tolerance %.1f", row.name, k + 1,
-              static_cast<long>(e.mure), static_cast<long>(e.muim), static_cast<long>(e.ms), run.mu[k].real(),
-              run.mu[k].imag(), run.ms[k], run.tol[k]);
-      if (k % 2 == 1 && (e.mure || e.muim || e.ms)) error("%s: even mode %d has mirror sums", row.name, k + 1);
-
-      // the double chain decides when its margin exceeds the tolerance of the compare
-      const double margin = 2 * (std::abs(run.mu[k].real()) + std::abs(run.mu[k].imag())) - run.ms[k];
-      const bool decided = std::abs(margin) > 5 * run.tol[k];
-      std::printf("  %s mode %d: MU %ld %ld, MS %ld, double margin %.4g, tolerance %.3g, %s\n", row.name, k + 1,
-                  static_cast<long>(e.mure), static_cast<long>(e.muim), static_cast<long>(e.ms), margin,
-                  5 * run.tol[k], mirror_hold(e) ? "held" : "kept");
-      if (decided && mirror_hold(e) != (margin > 0)) error("%s mode %d: hold differs from the double chain", row.name, k + 1);
-      if (k == 0 && row.want_mode1 >= 0) {
-        if (!decided || (margin > 0) != (row.want_mode1 == 1))
-          error("%s: double chain does not give the expected outcome for mode 1", row.name);
-        ModeSums full = plain_sums();
-        full.mure = e.mure;
-        full.muim = e.muim;
-        full.ms = e.ms;
-        if (solve_mode(full, kHoldLog2).held != (row.want_mode1 == 1)) error("%s: solve of mode 1 not as expected", row.name);
-      }
-    }
   }
   return errors == 0;
 }
@@ -946,22 +801,12 @@ bool recover(int m) {
       e.s0 = fold(e.s0, bs[k].s0, y.exp, &sat);
       e.s1 = fold(e.s1, bs[k].s1, y.exp, &sat);
       e.s2 = fold(e.s2, bs[k].s2, y.exp, &sat);
-      e.mure = fold(e.mure, bs[k].mure, y.exp, &sat);
-      e.muim = fold(e.muim, bs[k].muim, y.exp, &sat);
-      e.ms = fold(e.ms, bs[k].ms, y.exp, &sat);
     }
   }
   if (sat) error("NUM_CH %d: epoch sums saturated", m);
 
-  // the mirror sums of this narrow band are mostly floors of nearly empty bins, which the mirror
-  // hold can take for a line (see mirror_hold), so the solve is checked without them
   std::vector<ModeEst> modes;
-  int mirror_held = 0;
   for (int k = 0; k < m / 2; ++k) {
-    mirror_held += mirror_hold(epoch[k]);
-    epoch[k].mure = 0;
-    epoch[k].muim = 0;
-    epoch[k].ms = 0;
     const ModeEst e = solve_mode(epoch[k], kHoldLog2);
     const DoubleSolve d = solve_double(epoch[k]);
     if (e.held || !d.ok) error("NUM_CH %d mode %d held", m, k + 1);
@@ -1017,9 +862,8 @@ bool recover(int m) {
   }
   // stated tolerances, against a spread of +-2e-3: the double chain within 5e-5 of gain and
   // of a sample period, the integer chain within 4e-4 of gain and 1e-4 of a sample period
-  std::printf("  NUM_CH %d: worst gain error %.2e, skew error %.2e sample; double chain %.2e, %.2e; %d of %d modes "
-              "with a mirror hold\n",
-              m, worst_g, worst_t, ref_g, ref_t, mirror_held, m / 2);
+  std::printf("  NUM_CH %d: worst gain error %.2e, skew error %.2e sample; double chain %.2e, %.2e\n", m, worst_g,
+              worst_t, ref_g, ref_t);
   if (ref_g > 5e-5 || ref_t > 5e-5) error("NUM_CH %d: double chain off the known mismatch", m);
   if (worst_g > 4e-4 || worst_t > 1e-4) error("NUM_CH %d: estimates off the known mismatch", m);
   return errors == 0;
@@ -1268,9 +1112,6 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
         window[k].s0 = fold(window[k].s0, bs[k].s0, y.exp, &sat);
         window[k].s1 = fold(window[k].s1, bs[k].s1, y.exp, &sat);
         window[k].s2 = fold(window[k].s2, bs[k].s2, y.exp, &sat);
-        window[k].mure = fold(window[k].mure, bs[k].mure, y.exp, &sat);
-        window[k].muim = fold(window[k].muim, bs[k].muim, y.exp, &sat);
-        window[k].ms = fold(window[k].ms, bs[k].ms, y.exp, &sat);
       }
       ++wcount;
     }
@@ -1306,9 +1147,6 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
         epoch[k].s0 = add_sat(epoch[k].s0, window[k].s0, &sat);
         epoch[k].s1 = add_sat(epoch[k].s1, window[k].s1, &sat);
         epoch[k].s2 = add_sat(epoch[k].s2, window[k].s2, &sat);
-        epoch[k].mure = add_sat(epoch[k].mure, window[k].mure, &sat);
-        epoch[k].muim = add_sat(epoch[k].muim, window[k].muim, &sat);
-        epoch[k].ms = add_sat(epoch[k].ms, window[k].ms, &sat);
       }
       count += wcount;
     }
@@ -1329,7 +1167,7 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
       const ModeSums& a = r->sums[k];
       const ModeSums& b = epoch[k];
       if (a.ure != b.ure || a.uim != b.uim || a.vre != b.vre || a.vim != b.vim || a.s0 != b.s0 ||
-          a.s1 != b.s1 || a.s2 != b.s2 || a.mure != b.mure || a.muim != b.muim || a.ms != b.ms)
+          a.s1 != b.s1 || a.s2 != b.s2)
         error("verdict at %llu: epoch sums of mode %d differ", static_cast<unsigned long long>(v.slot), k + 1);
     }
     ++checked;
@@ -1406,8 +1244,8 @@ int main(int argc, char** argv) {
       {"power", case_power},
       {"fold", case_fold},
       {"weights", case_weights},
+      {"tone_lobe_weights", case_tone_lobe_weights},
       {"solve_sums", case_solve_sums},
-      {"mirror_hold", case_mirror_hold},
       {"channel_estimates", case_channel_estimates},
       {"recover_ch4", case_recover_4},
       {"recover_ch8", case_recover_8},

@@ -544,9 +544,6 @@ void fold_sums(spectral::ModeSums& acc, const spectral::ModeSums& x, int exp, bo
   acc.s0 = spectral::fold(acc.s0, x.s0, exp, sat);
   acc.s1 = spectral::fold(acc.s1, x.s1, exp, sat);
   acc.s2 = spectral::fold(acc.s2, x.s2, exp, sat);
-  acc.mure = spectral::fold(acc.mure, x.mure, exp, sat);
-  acc.muim = spectral::fold(acc.muim, x.muim, exp, sat);
-  acc.ms = spectral::fold(acc.ms, x.ms, exp, sat);
 }
 
 void add_sums(spectral::ModeSums& acc, const spectral::ModeSums& x, bool* sat) {
@@ -557,9 +554,6 @@ void add_sums(spectral::ModeSums& acc, const spectral::ModeSums& x, bool* sat) {
   acc.s0 = spectral::add_sat(acc.s0, x.s0, sat);
   acc.s1 = spectral::add_sat(acc.s1, x.s1, sat);
   acc.s2 = spectral::add_sat(acc.s2, x.s2, sat);
-  acc.mure = spectral::add_sat(acc.mure, x.mure, sat);
-  acc.muim = spectral::add_sat(acc.muim, x.muim, sat);
-  acc.ms = spectral::add_sat(acc.ms, x.ms, sat);
 }
 
 }  // namespace

@@ -251,11 +251,6 @@ int nu(int f) { return f < 256 ? f : f - kNb; }
 
 }  // namespace
 
-bool mirror_pair(int f, int k, int num_ch) {
-  const int e = (2 * f + k * (kNb / num_ch)) & (kNb - 1);
-  return std::min(e, kNb - e) <= 2 * kMask;
-}
-
 std::vector<ModeSums> block_sums(const Spectrum& y, const uint16_t r[256], int num_ch) {
   const int spacing = kNb / num_ch;
   std::vector<ModeSums> out(num_ch / 2, ModeSums{});
@@ -281,12 +276,6 @@ std::vector<ModeSums> block_sums(const Spectrum& y, const uint16_t r[256], int n
       m.s0 += w;
       m.s1 += v * w;
       m.s2 += v * v * w;
-
-      if (mirror_pair(f, k, num_ch)) {
-        m.mure += ure;
-        m.muim += uim;
-        m.ms += w;
-      }
     }
   }
   return out;
@@ -368,7 +357,6 @@ ModeEst solve_mode(const ModeSums& epoch, int hold_log2) {
 
   // hold test
   if (s0 <= 0 || s2 <= 0) return est;
-  if (mirror_hold(epoch)) return est;
   const int64_t dd = s0 * s2;
   const int64_t det = dd - s1 * s1;
   if (det <= 0) return est;
@@ -402,11 +390,6 @@ ModeEst solve_mode(const ModeSums& epoch, int hold_log2) {
   est.bre = scaled(nbre, eb, kb);
   est.bim = scaled(nbim, eb, kb);
   return est;
-}
-
-bool mirror_hold(const ModeSums& epoch) {
-  auto mag = [](int64_t v) { return v < 0 ? -i128{v} : i128{v}; };
-  return 2 * (mag(epoch.mure) + mag(epoch.muim)) > i128{epoch.ms};
 }
 
 // inverse mode DFT

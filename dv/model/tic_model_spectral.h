@@ -37,7 +37,6 @@ struct StageTrace {
 };
 Spectrum transform_traced(const int32_t s[kNb], StageTrace* trace);
 
-// mure, muim and ms are the mirror sums MU and MS
 struct ModeSums {
   int64_t ure = 0;
   int64_t uim = 0;
@@ -46,13 +45,7 @@ struct ModeSums {
   int64_t s0 = 0;
   int64_t s1 = 0;
   int64_t s2 = 0;
-  int64_t mure = 0;
-  int64_t muim = 0;
-  int64_t ms = 0;
 };
-
-// a pair of mode k at bin f whose image falls within 2 MASK bins of its own mirror
-bool mirror_pair(int f, int k, int num_ch);
 
 // sums of modes 1 .. M/2 at index k - 1; r[f] for f = 0 .. 255, r[256] is masked
 std::vector<ModeSums> block_sums(const Spectrum& y, const uint16_t r[256], int num_ch);
@@ -72,8 +65,6 @@ struct ModeEst {
   int64_t are, aim, bre, bim;
 };
 ModeEst solve_mode(const ModeSums& epoch, int hold_log2);
-// 2 (|MUre| + |MUim|) > MS, one of the hold reasons of solve_mode
-bool mirror_hold(const ModeSums& epoch);
 
 // ge[c] and te[c] from the estimates of modes 1 .. M/2
 void channel_estimates(const std::vector<ModeEst>& modes, int num_ch, int64_t ge[], int64_t te[]);

@@ -479,63 +479,6 @@ TIC_TEST(est_held_modes, TIC_ALL) {
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 
-// an exact fs/16 tone at NUM_CH 8, whose images share bins: the model holds a mode on its
-// mirror sums alone, and EST_HELD follows the model at every quiet point
-TIC_TEST(est_mirror_hold, TIC_CFG_DEFAULT) {
-  const unsigned win_log2 = 14;
-  const uint64_t window = tb.window_cycles(win_log2);
-  const int windows = 96;
-  tb.set_cycle_limit(windows * window + 400000);
-  EstEnv env(tb);
-  env.spectral.keep_records = true;
-  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
-  adc.add_tone(1.0 / 16, tone_amplitude(tb.data_w()), 0.3);
-  AdcSource src(tb, adc);
-  // epochs of two blocks, so that several epochs solve within the windows run
-  EstSettings est;
-  est.est_log2 = 1;
-  est.est_cold_log2 = 1;
-  est_cold_start(tb, win_log2, &est);
-
-  unsigned held_read = 0;
-  int solved = 0;
-  for (int w = 0; w < windows && solved < 6; ++w) {
-    char where[48];
-    std::snprintf(where, sizeof where, "window %d", w);
-    if (!check_counters(tb, env, where)) break;
-    held_read |= est_read(tb, TIC_REG_EST_HELD);
-    solved = 0;
-    for (const auto& r : env.runs) solved += r.ends_epoch && !r.first_epoch ? 1 : 0;
-  }
-
-  // modes that the model holds on the mirror compare and would solve without it
-  unsigned mirror = 0;
-  unsigned mirror_only = 0;
-  for (const auto& v : env.spectral.verdict_records) {
-    if (!v.epoch_end || v.first) continue;
-    for (size_t k = 0; k < v.sums.size(); ++k) {
-      if (!spectral::mirror_hold(v.sums[k])) continue;
-      mirror |= 1u << k;
-      spectral::ModeSums plain = v.sums[k];
-      plain.mure = 0;
-      plain.muim = 0;
-      plain.ms = 0;
-      if (!spectral::solve_mode(plain, static_cast<int>(est.hold_log2)).held) mirror_only |= 1u << k;
-    }
-  }
-  figure("est_mirror_hold num_ch=%d epochs=%u solved=%d mirror=0x%x mirror_only=0x%x "
-         "held_read=0x%x",
-         tb.num_ch(), env.spectral.epochs(), solved, mirror, mirror_only, held_read);
-  TIC_CHECK(solved >= 3, "only %d epochs solved", solved);
-  TIC_CHECK(mirror_only != 0, "the model held no mode on its mirror sums alone");
-  TIC_CHECK((held_read & mirror_only) == mirror_only,
-            "EST_HELD never showed modes 0x%x, which the model held on their mirror sums",
-            mirror_only & ~held_read);
-  check_active(tb, env, "est_mirror_hold");
-  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
-}
-
 // output bit for bit against the models with the estimator running: the active bank of every
 // swap, the 12-cycle latency of every word (observer), and gain and skew moving only at
 // swaps of results from runs that ended an epoch
