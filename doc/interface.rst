@@ -390,7 +390,7 @@ W1S write one to set.
      - STEP
      - [3:0] KO, [11:8] KG, [19:16] KS, [28:24] KL
      - RW
-     - KO 4, KG 1, KS 1, KL 0
+     - KO 8, KG 1, KS 1, KL 0
      - loop steps 2^-k and leakage shift (KL 0 turns leakage off), see
        :doc:`loop`
    * - 0x024

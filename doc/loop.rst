@@ -234,11 +234,18 @@ The offset step is:
 
 .. code-block:: text
 
-   so    = 21 + KO - Em - DATA_W
+   KOe   = min(KO, lo(n))
+   so    = 21 + KOe - Em - DATA_W
    f_c   = sat25( rnd(m_c, so) )               offset step in state units
 
-``f_c`` is ``2^-KO`` times the mean of channel ``c`` converted from ``s`` units
+``f_c`` is ``2^-KOe`` times the mean of channel ``c`` converted from ``s`` units
 to offset state units, one ``s`` unit being ``2^(DATA_W + 3)`` state units.
+``n`` numbers the offset updates since the last cold restart, this one
+included, in a 16-bit count that stops at 65,535. An offset update is a run
+that writes a new offset, that is a run of an eligible window with the offset
+loop enabled. The count is cleared by reset and while ``i_cold_restart`` is
+asserted, so the step ramps from 1 through 1/2, 1/4 and so on to ``2^-KO``,
+one halving per doubling of ``n``.
 
 The gain error ``ge_c`` (37 bits, units of ``2^-28``) and the skew error
 ``te_c`` (35 bits, units of ``2^-26`` sample period) of a run that ends an
@@ -325,11 +332,23 @@ Loop gains and default steps
 Statistics of window ``W`` are turned into an offset result during window
 ``W + 1`` and swapped in at the start of window ``W + 2``, and the engine reads
 the state committed at the start of window ``W + 1``. An offset error ``x``
-thus follows ``x(n+2) = x(n+1) - mu x(n)`` with ``mu = 2^-KO``, which is
-stable for ``mu < 1`` and free of overshoot for ``mu <= 1/4``. At the default
-KO = 4 an error falls by a factor of ``e`` in about 17 windows, and offsets of
-64 LSB fall to 0.3 LSB in 80 to 100 windows of ``2^12`` samples, well inside
-the 512 windows that ``2^24`` samples per channel allow at ``NUM_CH`` 8.
+thus follows ``x(n+2) = x(n+1) - mu x(n)`` with ``mu = 2^-KOe``, which is
+stable for ``mu < 1`` and free of overshoot for ``mu <= 1/4``. The ramp of
+``KOe`` makes the state follow the running mean of every window since the cold
+restart until the step reaches ``2^-KO``. The first updates overshoot by up to
+half the start error and settle within a few windows, because the step falls
+as they go.
+
+The default KO is 8, so after the ramp the loop averages over about 256
+windows. A cold start thus ends with the mean of all its windows, which is
+what keeps the offset lines low when the input holds signal near a multiple of
+``fs / NUM_CH``. Such signal is indistinguishable from an offset within one
+window, and it averages out only over many. In the double-precision study
+(``make study``, noise fs/16 and fs/64 wide at 0.10 and 0.37 fs, seeds 1 to 3)
+the ramp to KO 8 took the worst offset line from -53.6 to -83.0 dBFS at
+(8, 12, 15) for fs/16 noise and from -44.0 to -69.9 dBFS for fs/64 noise,
+against KO 4 without a ramp. A fixed step of ``2^-8`` alone would need about
+1,000 windows to remove a cold offset.
 
 Gain and skew move once per estimator epoch. The swap of an update restarts
 the epoch, so the next estimate measures the corrected set and an error

@@ -242,18 +242,21 @@ std::vector<Case> grid(const std::vector<Build>& builds, const std::vector<uint6
   return cases;
 }
 
+// the block's values
 sp::Config chosen() {
   sp::Config c;
   c.mask = 2;
   c.floor_log2 = 16;
   c.hold_th = 1.0 / 64;
   c.mirror_hold = true;
-  c.slot = 1024;
-  c.est_log2 = 5;
-  c.est_cold_log2 = 5;
-  c.cold_epochs = 4;
+  c.slot = 2048;
+  c.est_log2 = 4;
+  c.est_cold_log2 = 4;
+  c.cold_epochs = 6;
   c.kg_cold = c.ks_cold = 0;
   c.kg = c.ks = 1;
+  c.ko = 8;
+  c.ko_ramp = true;
   return c;
 }
 
@@ -270,11 +273,15 @@ std::vector<Candidate> candidates(const std::string& set) {
     c.mirror_hold = false;
     add("nomirror", c);
     c = base;
-    c.slot = 2048;
-    c.est_log2 = 4;
-    c.est_cold_log2 = 4;
-    c.cold_epochs = 6;
-    add("slot2048", c);
+    c.slot = 1024;
+    c.est_log2 = 5;
+    c.est_cold_log2 = 5;
+    c.cold_epochs = 4;
+    add("slot1024", c);
+    c = base;
+    c.ko = 4;
+    c.ko_ramp = false;
+    add("ko4", c);
     return out;
   }
   if (set == "window") {

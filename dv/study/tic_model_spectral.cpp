@@ -364,10 +364,16 @@ void Loop::verdict(uint64_t time) {
 
   // offset loop, every window
   Coef next = set_cur_;
+  int ko = cfg_.ko;
+  if (cfg_.ko_ramp) {
+    int ramp = 0;
+    while ((uint64_t{2} << ramp) <= windows_) ++ramp;
+    ko = std::min(ko, ramp);
+  }
   const double per_ch = static_cast<double>(window_words_ * kLanes / nc);
   for (int c = 0; c < nc; ++c) {
     const double mean = s1_[c] / per_ch / scale_;
-    next.offset[c] = std::clamp(next.offset[c] + std::ldexp(mean, -cfg_.ko), -kOffClamp, kOffClamp);
+    next.offset[c] = std::clamp(next.offset[c] + std::ldexp(mean, -ko), -kOffClamp, kOffClamp);
   }
 
   // epoch end

@@ -36,20 +36,22 @@ struct Config {
   bool mirror_hold = true;
 
   // timeline in word clocks
-  int slot = 1024;
+  int slot = 2048;
   int slot_phase = 512;
   int pause = 10000;
   int first_log2 = 4;
 
   // epochs and steps
-  int est_log2 = 5;
-  int est_cold_log2 = 5;
-  int cold_epochs = 4;
+  int est_log2 = 4;
+  int est_cold_log2 = 4;
+  int cold_epochs = 6;
   int kg_cold = 0;
   int ks_cold = 0;
   int kg = 1;
   int ks = 1;
-  int ko = 4;
+  int ko = 8;
+  // the offset step ramps from 1 to 2^-ko, one halving per doubling of the window count
+  bool ko_ramp = true;
 };
 
 struct Mismatch {
