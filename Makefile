@@ -99,10 +99,19 @@ COV_DIR := $(INFRA_BUILD)/coverage
 
 coverage:
 	@rm -rf $(COV_DIR); mkdir -p $(COV_DIR)
-	@for cfg in default small large; do \
+	@pids=(); \
+	for cfg in default small large; do \
 	  rm -f build/dv/$${cfg}_cov/coverage.dat; \
-	  $(MAKE) -C dv run CFG=$$cfg COVERAGE=1; \
-	done
+	  $(MAKE) -C dv run CFG=$$cfg COVERAGE=1 SHARDS=2 > $(COV_DIR)/$$cfg.log 2>&1 & pids+=($$!); \
+	done; \
+	status=0; \
+	cfgs=(default small large); \
+	for i in 0 1 2; do \
+	  log=$(COV_DIR)/$${cfgs[$$i]}.log; \
+	  wait $${pids[$$i]} || { status=1; cat $$log; }; \
+	  echo "coverage $${cfgs[$$i]}: $$(tail -n 1 $$log)"; \
+	done; \
+	exit $$status
 	verilator_coverage --write $(COV_DIR)/merged.dat build/dv/{default,small,large}_cov/coverage.dat
 	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat

@@ -7,6 +7,7 @@ TEST ?=
 PERF ?= 0
 COVERAGE ?= 0
 JOBS ?= 8
+SHARDS ?= 1
 RTL_F ?= rtl/tic.f
 
 ifeq ($(CFG),default)
@@ -70,9 +71,6 @@ endif
 ifeq ($(PERF),1)
   RUN_ARGS += --perf
 endif
-ifeq ($(COVERAGE),1)
-  RUN_ARGS += --coverage $(BUILD_DIR)/coverage.dat.part
-endif
 
 .PHONY: all build run list clean
 
@@ -84,18 +82,33 @@ build:
 	  || { tail -n 40 $(BUILD_DIR)/build.log; exit 1; }
 	@echo "verilator warnings: $$(grep -c '^%Warning' $(BUILD_DIR)/build.log || true) (see $(BUILD_DIR)/build.log)"
 
+# SHARDS processes share the selected tests, and the last line adds up their counts
+RESULT_LINE := ^[0-9]+ passed, [0-9]+ failed$$
+
 run: build
-ifeq ($(COVERAGE),1)
-	rm -f $(BUILD_DIR)/coverage.dat.part.*
-	$(SIM) $(RUN_ARGS) 2>&1 | tee $(BUILD_DIR)/run.log; test $${PIPESTATUS[0]} -eq 0; \
-	  status=$$?; \
-	  verilator_coverage -write $(BUILD_DIR)/coverage.dat $(BUILD_DIR)/coverage.dat.part.* \
-	    || status=1; \
-	  rm -f $(BUILD_DIR)/coverage.dat.part.*; \
-	  exit $$status
-else
-	$(SIM) $(RUN_ARGS) 2>&1 | tee $(BUILD_DIR)/run.log; exit $${PIPESTATUS[0]}
-endif
+	@rm -f $(BUILD_DIR)/coverage.dat.part.* $(BUILD_DIR)/run.*.log
+	@pids=(); \
+	for ((k = 0; k < $(SHARDS); k++)); do \
+	  $(SIM) $(RUN_ARGS) --shard $$k/$(SHARDS) \
+	    $(if $(filter 1,$(COVERAGE)),--coverage $(BUILD_DIR)/coverage.dat.part.s$$k) \
+	    > $(BUILD_DIR)/run.$$k.log 2>&1 & pids+=($$!); \
+	done; \
+	status=0; \
+	for ((k = 0; k < $(SHARDS); k++)); do \
+	  wait $${pids[$$k]} || status=1; \
+	  grep -v -E '$(RESULT_LINE)' $(BUILD_DIR)/run.$$k.log; \
+	  grep -q -E '$(RESULT_LINE)' $(BUILD_DIR)/run.$$k.log || echo "FAIL shard $$k: no result line"; \
+	done > $(BUILD_DIR)/run.log; \
+	cat $(BUILD_DIR)/run.log; \
+	counts=$$(cat $(BUILD_DIR)/run.*.log | grep -E '$(RESULT_LINE)' || true); \
+	passed=$$(awk '{s += $$1} END {print s + 0}' <<<"$$counts"); \
+	failed=$$(awk '{s += $$3} END {print s + 0}' <<<"$$counts"); \
+	failed=$$((failed + $$(grep -c '^FAIL shard' $(BUILD_DIR)/run.log || true))); \
+	if ((passed == 0 || failed != 0)); then status=1; fi; \
+	$(if $(filter 1,$(COVERAGE)),verilator_coverage -write $(BUILD_DIR)/coverage.dat \
+	  $(BUILD_DIR)/coverage.dat.part.* || status=1; rm -f $(BUILD_DIR)/coverage.dat.part.*;) \
+	echo "$$passed passed, $$failed failed"; \
+	exit $$status
 
 list: build
 	$(SIM) --list

@@ -4,23 +4,26 @@ set -uo pipefail
 logs=${1:-build/infra/test}
 python=${2:-python3}
 mkdir -p "$logs"
+rm -f "$logs"/*.rc
+
+limit=${TEST_JOBS:-4}
 
 suites=(
-  "dv-default|make -C dv run CFG=default"
-  "dv-small|make -C dv run CFG=small"
-  "dv-large|make -C dv run CFG=large"
-  "unit-diff|make -C dv/unit/diff test"
-  "unit-loop|make -C dv/unit/loop test"
-  "unit-coef|make -C dv/unit/coef test"
-  "unit-qual-sub|make -C dv/unit/qual_sub test"
+  "dv-default|make -C dv run CFG=default SHARDS=3"
+  "dv-small|make -C dv run CFG=small SHARDS=3"
+  "dv-large|make -C dv run CFG=large SHARDS=3"
+  "unit-diff|make -j3 -C dv/unit/diff test"
+  "unit-loop|make -j3 -C dv/unit/loop test"
+  "unit-coef|make -j3 -C dv/unit/coef test"
+  "unit-qual-sub|make -j3 -C dv/unit/qual_sub test"
   "model-spectral|make -C dv/model-check test"
-  "unit-est-fft|make -C dv/unit/est_fft test"
+  "unit-est-fft|make -j3 -C dv/unit/est_fft test"
   "est-fft-elab|make -C dv/unit/est_fft elab"
-  "unit-est-weight|make -C dv/unit/est_weight test"
-  "unit-est-ctrl|make -C dv/unit/est_ctrl test"
-  "unit-est-xspec|make -C dv/unit/est_xspec test"
-  "unit-loop-solve|make -C dv/unit/loop_solve test"
-  "unit-loop-epoch|make -C dv/unit/loop_epoch test"
+  "unit-est-weight|make -j3 -C dv/unit/est_weight test"
+  "unit-est-ctrl|make -j3 -C dv/unit/est_ctrl test"
+  "unit-est-xspec|make -j3 -C dv/unit/est_xspec test"
+  "unit-loop-solve|make -j3 -C dv/unit/loop_solve test"
+  "unit-loop-epoch|make -j3 -C dv/unit/loop_epoch test"
   "coef-check|$python scripts/gen_diff_coef.py --check"
   "est-tables-check|$python scripts/gen_est_tables.py --check"
 )
@@ -29,13 +32,21 @@ total_passed=0
 total_failed=0
 status=0
 
+# suites run side by side, and are judged in the order above
+for entry in "${suites[@]}"; do
+  name=${entry%%|*}
+  cmd=${entry#*|}
+  while (($(jobs -rp | wc -l) >= limit)); do wait -n; done
+  ( $cmd >"$logs/$name.log" 2>&1; echo $? >"$logs/$name.rc" ) &
+done
+wait
+
 for entry in "${suites[@]}"; do
   name=${entry%%|*}
   cmd=${entry#*|}
   log=$logs/$name.log
   echo "== $name: $cmd"
-  $cmd >"$log" 2>&1
-  rc=$?
+  rc=$(cat "$logs/$name.rc" 2>/dev/null || echo 1)
   count=$(grep -E '^([A-Za-z-]+: *)?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1 |
     sed -E 's/^([A-Za-z-]+: *)?//' || true)
 

@@ -89,6 +89,8 @@ int main(int argc, char** argv) {
   bool list = false;
   uint64_t cycle_limit = 4000000;
   const char* coverage = nullptr;
+  int shard = 0;
+  int shards = 1;
   std::vector<std::string> names;
 
   for (int i = 1; i < argc; ++i) {
@@ -118,6 +120,13 @@ int main(int argc, char** argv) {
       list = true;
     } else if (a == "--coverage") {
       coverage = value("--coverage");
+    } else if (a == "--shard") {
+      // k/n runs every n-th selected test from the k-th
+      const char* v = value("--shard");
+      if (std::sscanf(v, "%d/%d", &shard, &shards) != 2 || shards < 1 || shard < 0 || shard >= shards) {
+        std::fprintf(stderr, "--shard needs k/n with 0 <= k < n\n");
+        return 2;
+      }
     } else if (a == "--cycle-limit") {
       cycle_limit = std::strtoull(value("--cycle-limit"), nullptr, 0);
     } else if (a.rfind("+verilator", 0) == 0) {
@@ -159,8 +168,10 @@ int main(int argc, char** argv) {
     return 2;
   }
 #endif
+  int position = 0;
   for (const auto& t : tests) {
     if (!selected(t, perf, names)) continue;
+    if (position++ % shards != shard) continue;
     Failures f;
     g_failures = &f;
     const uint64_t test_seed = seed * 0x9E3779B97F4A7C15ull ^ name_hash(t.name);
@@ -199,5 +210,6 @@ int main(int argc, char** argv) {
     std::fflush(stdout);
   }
   std::printf("%d passed, %d failed\n", passed, failed);
-  return (failed == 0 && passed > 0) ? 0 : 1;
+  // a shard may hold no test, the caller checks the total
+  return (failed == 0 && (passed > 0 || shards > 1)) ? 0 : 1;
 }
