@@ -245,24 +245,6 @@ below and never wrap.
 The order of the additions does not change the result, because every sum is
 exact.
 
-Mirror sums
-~~~~~~~~~~~
-
-A pair whose image falls on its own mirror also adds to two mirror sums. With
-``e = (2 f + s_k) mod 512``, a pair with ``min(e, 512 - e) <= 2 MASK`` adds
-
-.. code-block:: text
-
-   bMU_k += ure + j uim
-   bMS_k += w
-
-the same ``ure``, ``uim`` and ``w`` that it adds to ``bU_k`` and ``bS0_k``. A
-pair is counted in both. At most ten bins of a block qualify per mode, so
-``bMU`` (each part) and ``bMS`` are 40 bits signed like ``bU``. For a tone
-whose images share bins (at an odd multiple of ``fs / (2 M)``) these bins hold
-the tone's own product ``conj(Y)^2``, which has the same phase in every block,
-so ``|MU|`` comes close to ``MS``. For noise ``|MU|`` averages towards 0.
-
 Power
 ~~~~~
 
@@ -277,7 +259,7 @@ Folding
 
 At its completion a used block's sums are scaled by its exponent and added to
 the window sums, ``x_win = sat64(x_win + sh(x_blk, 16 - 2E))`` for each of the
-ten sums of each mode. The sum is formed exactly (the shifted block sum can
+seven sums of each mode. The sum is formed exactly (the shifted block sum can
 reach 76 bits) and then saturated to ``[-2^63, 2^63 - 1]``, and a saturation
 sets the estimator's sticky flag (STICKY.EST_SAT). The window sums and the epoch sums are 64 bits signed.
 
@@ -381,19 +363,17 @@ A mode is held, and its ``a`` and ``beta`` are zero, when ``m0``, ``m1`` and
 ``m2`` are all 0, when
 ``S0' <= 0`` or ``S2' <= 0``, when ``det <= 0``, or when
 ``lo(det) + HOLD_LOG2 < lo(D)``, that is when the normalised determinant
-``det / D`` is below about ``2^-HOLD_LOG2``, or when its mirror sums carry a
-coherent line:
-
-.. code-block:: text
-
-   2 (|MUre| + |MUim|) > MS              epoch sums, 66 bits
-
-``|MUre| + |MUim|`` lies between ``|MU|`` and ``1.42 |MU|``, so a mode is held
-when ``|MU|`` exceeds a point between ``0.35 MS`` and ``0.5 MS``. This is the
-outcome for tones whose images share bins (DR-20 of the design review). There
-is no joint solve of the modes that share bins. A tone or a narrow band whose
+``det / D`` is below about ``2^-HOLD_LOG2``. A tone or a narrow band whose
 images all lie under the signal leaves the mode unobservable this way. The
 held modes of the last run that ended an epoch are read in EST_HELD.
+
+A tone at an odd multiple of ``fs / (2 M)`` puts the images of two modes on one
+bin, and its own product ``conj(Y)^2`` falls on the pairs of the mode whose
+shift is twice the tone frequency. That product has the same phase in every
+block, so it would not average out. The weights keep it out of the sums: a bin
+whose ``P`` exceeds ``(2^16 - 1) F`` gets ``r = 0``, and every bin of a
+tone's main lobe does. No joint solve and no hold of the modes that share bins
+is built (DR-20 of the design review).
 
 Mode estimates
 ~~~~~~~~~~~~~~
@@ -513,9 +493,6 @@ values in the first column. The second column is its choice at 1,024 slots.
    * - FLOOR_LOG2, HOLD_LOG2
      - 16, 6
      - 16, 6
-   * - mirror hold
-     - yes
-     - yes
    * - window
      - Blackman
      - Blackman
@@ -551,8 +528,8 @@ spur, worst probe over 0.02 to 0.40 fs (all dBFS):
      - -79.6, -70.8
      - -83.0, -59.2
    * - tones whose images share bins
-     - -61.8
-     - -48.0
+     - -36.8
+     - -40.3
      - none
    * - drift, tone at 0.40 fs
      - -68.7
@@ -566,9 +543,11 @@ spur, worst probe over 0.02 to 0.40 fs (all dBFS):
 These exclude the offset lines, which belong to the offset loop. At
 (4, 10, 7) the 7-tap differentiator's response ``H(w) / w`` runs from 1.13 to
 0.87 across the band, so skew can only be nulled near the frequencies where
-the loop converged. Without the mirror hold the tones whose images share bins
-stay at -36.8 and -40.3 dBFS, because the mode whose shift is twice the tone
-frequency reads the tone's own product as a gain and skew error.
+the loop converged. The study's tones whose images share bins stay at -36.8
+and -40.3 dBFS, because its double-precision weights never reach zero and the
+tone's own product enters the fit. The bit-exact closed loop of the block's
+arithmetic (``make -C dv/modelrun``, (8, 12, 15), seed 1) takes exact fs/16,
+3 fs/16 and 5 fs/16 to -88.6, -89.9 and -89.7 dBFS.
 
 Units
 -----

@@ -248,7 +248,7 @@ sp::Config chosen() {
   c.mask = 2;
   c.floor_log2 = 16;
   c.hold_th = 1.0 / 64;
-  c.mirror_hold = true;
+  c.mirror_hold = false;
   c.slot = 2048;
   c.est_log2 = 4;
   c.est_cold_log2 = 4;
@@ -268,10 +268,10 @@ std::vector<Candidate> candidates(const std::string& set) {
   sp::Config c;
   if (set == "chosen") return out;
   if (set == "compare") {
-    // the hold on the determinant alone, and the slower block rate
+    // a hold on coherent mirror bins, the faster block rate and the fixed offset step
     c = base;
-    c.mirror_hold = false;
-    add("nomirror", c);
+    c.mirror_hold = true;
+    add("mirror", c);
     c = base;
     c.slot = 1024;
     c.est_log2 = 5;
