@@ -136,9 +136,10 @@ double tone_case(Tb& tb, double f0, const char* group, bool enforce = true) {
   const SpurResult s = spur_now(tb, f0, group);
   check_active(tb, env, group);
   TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", group, env.errors);
-  figure("%s num_ch=%d data_w=%d taps=%d f0=%.6f spur_dbfs=%.2f epochs=%u updates=%d held=0x%x",
-         group, tb.num_ch(), tb.data_w(), tb.diff_taps(), f0, s.worst_dbfs, env.spectral.epochs(),
-         updates(env), env.loop.held());
+  figure("%s num_ch=%d data_w=%d taps=%d f0=%.6f spur_dbfs=%.2f target_dbfs=%.1f epochs=%u "
+         "updates=%d held=0x%x",
+         group, tb.num_ch(), tb.data_w(), tb.diff_taps(), f0, s.worst_dbfs, kSpurTarget,
+         env.spectral.epochs(), updates(env), env.loop.held());
   if (enforce)
     TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "%s: f0 %.6f spur %.2f dBFS, target %.1f",
               group, f0, s.worst_dbfs, kSpurTarget);
