@@ -11,9 +11,9 @@ per-channel gain and skew steps. The offset loop, the correction datapath, the
 swap rules and the 12-cycle latency are unchanged.
 
 The spectral path sits in ``tic_stats`` beside the window statistics. It reads
-the same 13-bit sample ``s`` and the same word acceptance as the statistics
-(:doc:`microarchitecture`). All arithmetic below is on integers and is exact
-unless a rounding is written.
+the same 13-bit sample ``s`` and the same word acceptance as the statistics,
+both of which ``tic_qual`` supplies (:doc:`microarchitecture`). All arithmetic
+below is on integers and is exact unless a rounding is written.
 
 Notation
 --------

@@ -158,8 +158,10 @@ Statistics
 ----------
 
 ``tic_stats`` works on ``s``, the output rounded to 13 bits:
-``s = min(floor((y + 4) / 8), 4095)``. A word slot ``w`` of a window counts from
-0 at the window's first word. For every accepted word and every lane ``l``, with
+``s = min(floor((y + 4) / 8), 4095)``. The rounding is made once, in
+``tic_qual`` ahead of its statistics delay (see Qualifier), and ``tic_stats``
+receives the 13-bit samples. A word slot ``w`` of a window counts from 0 at
+the window's first word. For every accepted word and every lane ``l``, with
 channel ``c = l mod NUM_CH``:
 
 .. code-block:: text
@@ -217,15 +219,15 @@ Spectral path
 ``tic_stats`` also holds the gain and skew estimator of :doc:`estimator`,
 built from ``tic_est_ctrl``, ``tic_est_fft``, ``tic_est_xspec`` and
 ``tic_est_weight``. It takes the 16 values of ``s`` of a word from the
-rounding stage of the sums above, with the word's control registered once
-more so that both arrive together: the window start, the acceptance of the
-word gate, the bypass flag, whether a valid word carries an overrange flag in
-any lane, and the restart flag. The restart flag is the ``restart`` bit of
-the word tag, which ``tic_coef`` sets on the first word of a window whose swap
-took a loop result with a gain or skew update, or applied an override. The
-block verdicts of ``tic_qual`` reach the path in the cycle they reach the
-sums, and the window verdict and its eligibility in the cycle they reach
-``tic_loop``.
+register stage that feeds the products of the sums above, with the word's
+control registered once more so that both arrive together: the window start,
+the acceptance of the word gate, the bypass flag, whether a valid word
+carries an overrange flag in any lane, and the restart flag. The restart flag
+is the ``restart`` bit of the word tag, which ``tic_coef`` sets on the first
+word of a window whose swap took a loop result with a gain or skew update, or
+applied an override. The block verdicts of ``tic_qual`` reach the path in the
+cycle they reach the sums, and the window verdict and its eligibility in the
+cycle they reach ``tic_loop``.
 
 .. list-table::
    :header-rows: 1
@@ -260,11 +262,12 @@ Qualifier
 ---------
 
 ``tic_qual`` gates words and judges sub-blocks, blocks and windows. It takes
-the stream as it leaves on ``o_data`` and hands it, with its overrange flags
-and tags, to ``tic_stats`` through a delay line of ``QUAL_DELAY`` (21) word
-slots, so that every sub-block verdict that concerns a word is known before
-the word is summed. Only the statistics path is delayed. The output ports keep
-their latency of 12 cycles.
+the stream as it leaves on ``o_data``, rounds every sample to ``s`` and hands
+the 13-bit samples, with their overrange flags and tags, to ``tic_stats``
+through a delay line of ``QUAL_DELAY`` (21) word slots, so that every
+sub-block verdict that concerns a word is known before the word is summed.
+Only the statistics path is delayed. The output ports keep their latency of
+12 cycles.
 
 A word slot is invalid-gated if it or the slot before or after it is not
 valid. It is tone-gated if its sub-block or the sub-block before or after it

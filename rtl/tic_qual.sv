@@ -9,7 +9,7 @@ module tic_qual
     input  logic      [     LANES-1:0][   OUT_W-1:0] i_data,
     input  word_tag_t                                i_tag,
     input  logic      [     LANES-1:0]               i_ovr,
-    output logic      [     LANES-1:0][   OUT_W-1:0] o_data,
+    output logic      [     LANES-1:0][     S_W-1:0] o_s,
     output word_tag_t                                o_tag,
     output logic      [     LANES-1:0]               o_ovr,
     output logic                                     o_accept,
@@ -175,17 +175,17 @@ module tic_qual
       .o_blk_reasons  (sub_blk_reasons)
   );
 
-  // statistics delay, so that a word's sub-block verdicts are known before it is summed
+  // statistics delay on s, so that a word's sub-block verdicts are known before it is summed
   // one shift register per lane keeps every array of flops below the flow's memory limit
   for (genvar l = 0; l < LANES; l++) begin : g_delay
-    logic [QUAL_DELAY-1:0][OUT_W:0] lane_r;
+    logic [QUAL_DELAY-1:0][S_W:0] lane_r;
 
     always_ff @(posedge i_clk) begin
-      lane_r <= {lane_r[QUAL_DELAY-2:0], {i_ovr[l], i_data[l]}};
+      lane_r <= {lane_r[QUAL_DELAY-2:0], {i_ovr[l], round_to_s(i_data[l])}};
     end
 
-    assign o_data[l] = lane_r[QUAL_DELAY-1][OUT_W-1:0];
-    assign o_ovr[l]  = lane_r[QUAL_DELAY-1][OUT_W];
+    assign o_s[l]   = lane_r[QUAL_DELAY-1][S_W-1:0];
+    assign o_ovr[l] = lane_r[QUAL_DELAY-1][S_W];
   end
 
   logic [QUAL_DELAY-1:0][$bits(word_tag_t)-1:0] delay_tag_r;

@@ -7,7 +7,7 @@ module tic_stats
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
-    input  logic      [      LANES-1:0][   OUT_W-1:0] i_data,
+    input  logic      [      LANES-1:0][     S_W-1:0] i_s,
     input  word_tag_t                                 i_tag,
     input  logic      [ WIN_LOG2_W-1:0]               i_win_log2,
     input  logic                                      i_accept,
@@ -128,17 +128,17 @@ module tic_stats
   endfunction
 
   // word w, with word w + 1 on the inputs
-  logic      [         LANES-1:0][OUT_W-1:0] data_r;
-  logic                                      ovr_any_r;
-  word_tag_t                                 tag_r;
-  logic                                      in_window_r;
-  logic      [BLK_WORDS_LOG2-1:0]            slot_r;
-  logic                                      started;
-  logic      [BLK_WORDS_LOG2-1:0]            slot;
-  word_ctl_t                                 ctl_word;
+  logic      [         LANES-1:0][S_W-1:0] s_word_r;
+  logic                                    ovr_any_r;
+  word_tag_t                               tag_r;
+  logic                                    in_window_r;
+  logic      [BLK_WORDS_LOG2-1:0]          slot_r;
+  logic                                    started;
+  logic      [BLK_WORDS_LOG2-1:0]          slot;
+  word_ctl_t                               ctl_word;
 
   always_ff @(posedge i_clk) begin
-    data_r    <= i_data;
+    s_word_r  <= i_s;
     ovr_any_r <= |i_ovr;
   end
 
@@ -165,16 +165,16 @@ module tic_stats
     ctl_word.win_first = tag_r.wstart;
   end
 
-  // round to s, lane 0 of word w + 1 for the pair of lane 15
+  // s of word w, paired with lane 0 of word w + 1 in s_word_r
+  // the stage holds no logic, and it is kept so that the sums and the spectral path
+  // stay on their documented timing
   s_t   s_r      [LANES];
-  s_t   s_next_r;
   logic parity_r;
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
-      s_r[l] <= round_to_s(data_r[l]);
+      s_r[l] <= s_word_r[l];
     end
-    s_next_r <= round_to_s(i_data[0]);
     parity_r <= slot[0];
   end
 
@@ -189,7 +189,7 @@ module tic_stats
       s_t right;
       position        = {parity_r, LANE_W'(l)};
       s_wide          = WALT_W'(s_r[l]);
-      right           = (l == LANES - 1) ? s_next_r : s_r[(l+1)%LANES];
+      right           = (l == LANES - 1) ? s_word_r[0] : s_r[(l+1)%LANES];
       lane_nxt[l].s1  = WS1_W'(s_r[l]);
       lane_nxt[l].alt = position[CH_W] ? -s_wide : s_wide;
       lane_nxt[l].s2  = WPROD_W'(PROD_W'(s_r[l]) * PROD_W'(s_r[l]));

@@ -77,7 +77,7 @@ module tic_top
   logic          [      NUM_CH-1:0]                   sat_ch;
 
   // statistics and qualifier
-  logic          [       LANES-1:0][       OUT_W-1:0] q_data;
+  logic          [       LANES-1:0][         S_W-1:0] q_s;
   logic          [       LANES-1:0]                   q_ovr;
   word_tag_t                                          q_tag;
   logic                                               accept;
@@ -222,7 +222,7 @@ module tic_top
       .i_data             (y),
       .i_tag              (y_tag),
       .i_ovr              (y_ovr),
-      .o_data             (q_data),
+      .o_s                (q_s),
       .o_tag              (q_tag),
       .o_ovr              (q_ovr),
       .o_accept           (accept),
@@ -256,7 +256,7 @@ module tic_top
   ) u_stats (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_data             (q_data),
+      .i_s                (q_s),
       .i_tag              (q_tag),
       .i_win_log2         (win_log2_cur),
       .i_accept           (accept),
