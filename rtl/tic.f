@@ -8,6 +8,7 @@ rtl/tic_stats.sv
 rtl/tic_qual_sub.sv
 rtl/tic_qual.sv
 rtl/tic_loop_recip.sv
+rtl/tic_loop_off_step.sv
 rtl/tic_loop.sv
 rtl/tic_regs.sv
 rtl/tic_top.sv

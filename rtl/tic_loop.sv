@@ -61,9 +61,8 @@ module tic_loop
   localparam int UPD_STAGES = 6;
   localparam int NUM_PAR = 3;
 
-  // fixed shifts of the estimates
+  // fixed shift of the means
   localparam int MEAN_SHIFT = 23;
-  localparam int OFF_SHIFT = 21;
 
   // an epoch run waits for the solve, whose length is fixed by NUM_CH
   localparam int SOLVE_CYCLES = 1 + MODES * (65 + 4 * NUM_CH) + 3 * NUM_CH + 4;
@@ -168,7 +167,6 @@ module tic_loop
   exp_t                                         en_exp_r;
   exp_t                                         l_exp_r;
   exp_t                                         sa_r;
-  exp_t                                         so_r;
   logic                                         void_r;
   logic        [       REC_W-1:0]               rn_r;
   logic signed [  GAIN_SUM_W-1:0]               gain_sum_r;
@@ -214,7 +212,7 @@ module tic_loop
   logic        [             3:0]               skew_step_log2;
   logic        [  UPD_STAGES-1:0]               upd_valid_r;
   logic        [        CH_W-1:0]               upd_ch_r          [UPD_STAGES];
-  logic signed [  OFF_STEP_W-1:0]               upd_off_step_r    [         2];
+  logic signed [  OFF_STEP_W-1:0]               off_step;
   logic signed [      EST_GE_W:0]               upd_gain_rnd_r;
   logic signed [      EST_TE_W:0]               upd_skew_rnd_r;
   logic signed [      STEP_W-1:0]               upd_gain_step_r;
@@ -415,7 +413,6 @@ module tic_loop
       end
       PH_SHIFTS: begin
         sa_r <= en_exp_r + mean_exp - exp_t'(REC_W - 1);
-        so_r <= exp_t'(OFF_SHIFT) + exp_t'(cfg_r.ko) - mean_exp - exp_t'(DATA_W);
       end
       PH_WAIT_SOLVE: begin
         // an epoch with every mode held leaves gain and skew as committed
@@ -474,12 +471,29 @@ module tic_loop
   assign gain_step_log2 = cold_run_r ? kg_cold_r : cfg_r.kg;
   assign skew_step_log2 = cold_run_r ? ks_cold_r : cfg_r.ks;
 
+  // offset step, ready with upd_ch_r[1]
+  tic_loop_off_step #(
+      .DATA_W(DATA_W),
+      .EXP_W (EXP_W),
+      .MEAN_W(MEAN_W),
+      .STEP_W(OFF_STEP_W)
+  ) u_off_step (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cold_restart(i_cold_restart),
+      .i_start       (phase_r == PH_START),
+      .i_off_en      (i_loop_en[EN_OFF]),
+      .i_ko          (cfg_r.ko),
+      .i_load_ko     (phase_r == PH_SCALARS),
+      .i_load_shift  (phase_r == PH_SHIFTS),
+      .i_mean_exp    (mean_exp),
+      .i_mean        (mean_r[count_ch]),
+      .o_step        (off_step)
+  );
+
   always_ff @(posedge i_clk) begin
     // steps
     upd_ch_r[0] <= count_ch;
-    upd_off_step_r[0] <= OFF_STEP_W'(saturate(
-        round_down(wide_t'(mean_r[count_ch]), so_r), OFF_STEP_W
-    ));
     upd_gain_rnd_r <= (EST_GE_W + 1)'(round_down(
         wide_t'(signed'(solve_ge[count_ch])), exp_t'(gain_step_log2)
     ));
@@ -490,13 +504,12 @@ module tic_loop
     // a step past 2^30 takes the state far beyond its clamp with or without the saturation,
     // so the saturation changes no written value and keeps x1 within 32 bits
     upd_ch_r[1] <= upd_ch_r[0];
-    upd_off_step_r[1] <= upd_off_step_r[0];
     upd_gain_step_r <= STEP_W'(saturate(wide_t'(upd_gain_rnd_r), STEP_W));
     upd_skew_step_r <= STEP_W'(saturate(wide_t'(upd_skew_rnd_r), STEP_W));
 
     // new state before leakage
     upd_ch_r[2] <= upd_ch_r[1];
-    upd_x1_r[EN_OFF] <= x_t'(signed'(i_state_off[upd_ch_r[1]])) + x_t'(upd_off_step_r[1]);
+    upd_x1_r[EN_OFF] <= x_t'(signed'(i_state_off[upd_ch_r[1]])) + x_t'(off_step);
     upd_x1_r[EN_GAIN] <= x_t'(signed'(i_state_gain[upd_ch_r[1]])) - x_t'(upd_gain_step_r);
     upd_x1_r[EN_SKEW] <= x_t'(signed'(i_state_skew[upd_ch_r[1]])) + x_t'(upd_skew_step_r);
 

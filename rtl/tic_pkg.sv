@@ -147,7 +147,7 @@ package tic_pkg;
   localparam int WR_W = 6;
 
   // reset values
-  localparam logic [3:0] KO_RESET = 4'd4;
+  localparam logic [3:0] KO_RESET = 4'd8;
   localparam logic [3:0] KG_RESET = 4'd1;
   localparam logic [3:0] KS_RESET = 4'd1;
   localparam logic [4:0] KL_RESET = 5'd0;
