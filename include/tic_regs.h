@@ -93,7 +93,7 @@
 #define TIC_STEP_KG(v)           (((uint32_t)(v) & 0xFu) << 8)
 #define TIC_STEP_KS(v)           (((uint32_t)(v) & 0xFu) << 16)
 #define TIC_STEP_KL(v)           (((uint32_t)(v) & 0x1Fu) << 24)
-#define TIC_STEP_RESET           0x00010104u
+#define TIC_STEP_RESET           0x00010108u
 
 /* EST_CFG */
 #define TIC_EST_CFG_EST_LOG2(v)      ((uint32_t)(v) & 0xFu)

@@ -54,7 +54,7 @@ class Gen {
     adc_.add_tone(0.1371, 0.45, 0.3);
     adc_.add_noise_band(0.05, 0.35, 0.08, 64);
     adc_.commit();
-    loop_cfg_.ko = 4;
+    loop_cfg_.ko = 8;
     loop_cfg_.kg = 4;
     loop_cfg_.ks = 4;
     loop_cfg_.kl = 0;
@@ -86,6 +86,7 @@ class Gen {
     if (in.rst_n && position == 0) {
       const tic::CoefModel::SwapKind kind =
           coef_.window_start(head_.apply_pending(), mode() == TIC_MODE_TRACKING, fg_);
+      if (kind == tic::CoefModel::kApply) loop_.override_applied();
       if (kind == tic::CoefModel::kResult && result_swaps_++ == 0) {
         first_result_cycle_ = cycle_;
         result_epoch_ = coef_.epoch;
@@ -98,6 +99,7 @@ class Gen {
       }
     }
 
+    if (in.rst_n && mode() != TIC_MODE_TRACKING) loop_.restart_schedule();
     const tic::DpOut o = model_.step(in);
     if (resync) model_.set_active(coef_set(coef_.active), coef_.epoch);
     if (o.apb_done) last_ = o;

@@ -59,7 +59,7 @@ struct DpOut {
 uint32_t conv_off_reset(int data_w);
 
 // estimator and step registers: field masks, reset values and field readers
-constexpr uint32_t kStepReset = 0x00010104u;
+constexpr uint32_t kStepReset = 0x00010108u;
 constexpr uint32_t kEstCfgMask = 0x1F1F0F0Fu;
 constexpr uint32_t kEstSchedMask = 0x0F0F0303u;
 constexpr uint32_t kEstCfgReset = 0x06100507u;

@@ -390,6 +390,7 @@ void LoopModel::reset() {
   quiet_count_ = 0;
   gs_quiet_count_ = 0;
   updates_ = 0;
+  offset_updates_ = 0;
   held_ = 0;
   converged_ = false;
 }
@@ -411,6 +412,13 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   for (int c = 0; c < nc; ++c) w2 |= snap.sums.s2[c] > 0 ? snap.sums.s2[c] : 0;
   const int l = w2 > 0 ? lead(w2) : 0;
 
+  // offset ramp since the cold restart
+  const bool en_off = enables & 1u;
+  if (en_off && offset_updates_ < 65535) ++offset_updates_;
+  const unsigned ramp = offset_updates_ > 0 ? static_cast<unsigned>(lead(offset_updates_)) : 0u;
+  t.off_count = offset_updates_;
+  t.koe = ramp < cfg.ko ? ramp : cfg.ko;
+
   // channel means and the offset step
   i128 f[est::kMaxCh] = {};
   if (!t.void_window) {
@@ -423,7 +431,7 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
     t.em = em;
     t.p = p;
     t.rn = static_cast<int64_t>(rn);
-    const int so = 21 + static_cast<int>(cfg.ko) - em - data_w_;
+    const int so = 21 + static_cast<int>(t.koe) - em - data_w_;
     for (int c = 0; c < nc; ++c) {
       const i128 s1m = sat(sh(snap.sums.s1[c], sa), 25);
       const i128 m = sat(rnd(s1m * rn, 23), 25);
@@ -459,7 +467,6 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   }
 
   // update
-  const bool en_off = enables & 1u;
   const bool en_gain = (enables & 2u) && t.gs_update;
   const bool en_skew = (enables & 4u) && t.gs_update;
   const i128 lim_off = static_cast<i128>(est::kOffClamp) << 10;

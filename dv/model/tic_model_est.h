@@ -295,6 +295,8 @@ struct LoopTrace {
   int em = 0;
   int p = 0;
   int64_t rn = 0;
+  unsigned off_count = 0;  // offset updates since the cold restart, this run included
+  unsigned koe = 0;
   int64_t m[est::kMaxCh] = {};
   int64_t f[est::kMaxCh] = {};
   int64_t e[est::kMaxCh] = {};  // ge_c of the spectral estimate, 0 when the run has none
@@ -330,11 +332,16 @@ class LoopModel {
   // the step schedule is in its cold phase
   bool cold(const LoopCfg& cfg) const { return updates_ < cfg.n_cold; }
   unsigned updates() const { return updates_; }
-  // an override or the mode away from tracking: the cold phase starts again
-  void restart_schedule() { updates_ = 0; }
+  unsigned offset_updates() const { return offset_updates_; }
+  // an override or the mode away from tracking: the cold phase and the offset ramp start again
+  void restart_schedule() {
+    updates_ = 0;
+    offset_updates_ = 0;
+  }
   // an override also clears the count of quiet gain and skew updates
   void override_applied() {
     updates_ = 0;
+    offset_updates_ = 0;
     gs_quiet_count_ = 0;
   }
   unsigned held() const { return held_; }
@@ -348,6 +355,7 @@ class LoopModel {
   unsigned quiet_count_ = 0;
   unsigned gs_quiet_count_ = 0;
   unsigned updates_ = 0;
+  unsigned offset_updates_ = 0;
   unsigned held_ = 0;
   bool converged_ = false;
 };
