@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdarg>
@@ -95,7 +96,7 @@ class Bench {
     dut_->i_rst_n = 0;
     dut_->i_verdict_valid = 0;
     dut_->i_eligible = 0;
-    // window runs only: no epoch end, no schedule restart, no sums to read
+    // window runs only: no epoch end and no sums to read
     dut_->i_epoch_end = 0;
     dut_->i_cold_restart = 0;
     dut_->i_override = 0;
@@ -130,8 +131,20 @@ class Bench {
     dut_->i_loop_en = j.enables & 7u;
   }
 
-  // one eligible verdict and a full run, compared with the model
-  bool run(const Job& j, LoopRun* out = nullptr) {
+  // the mode away from tracking for some cycles, or the one-cycle pulse of an override
+  void cold_restart(int cycles) {
+    dut_->i_cold_restart = 1;
+    step(cycles);
+    dut_->i_cold_restart = 0;
+    model_.restart_schedule();
+  }
+
+  // offsets written by the last run
+  int64_t written_off(int c) const { return written_off_[c]; }
+
+  // one eligible verdict and a full run, compared with the model, with a cold restart
+  // restart_at cycles after o_loop_start when that is not negative
+  bool run(const Job& j, LoopRun* out = nullptr, int restart_at = -1) {
     drive(j);
     const LoopRun expect = model_.run(j.snap, j.state, j.cfg, j.enables);
     if (out) *out = expect;
@@ -160,6 +173,7 @@ class Bench {
           const int64_t off = sign_extend(dut_->o_shd_off, kOffW);
           const int64_t gain = sign_extend(dut_->o_shd_gain, kGainW);
           const int64_t skew = sign_extend(dut_->o_shd_skew, kSkewW);
+          written_off_[c] = off;
           ok &= CHECK(off == expect.result.off[c],
                       "ch %d offset %" PRId64 ", model %" PRId64 " (en %u, f %" PRId64 ")", c,
                       off, expect.result.off[c], j.enables, expect.trace.f[c]);
@@ -179,8 +193,13 @@ class Bench {
       CHECK(dut_->o_clamp_hit == 0, "o_clamp_hit 0x%x outside o_loop_done", dut_->o_clamp_hit);
       CHECK(static_cast<bool>(dut_->o_converged) == conv_before,
             "o_converged changed before o_loop_done");
+      if (restart_at >= 0 && cycle_ == start + static_cast<uint64_t>(restart_at)) {
+        dut_->i_cold_restart = 1;
+      }
       step();
+      dut_->i_cold_restart = 0;
     }
+    if (restart_at >= 0) model_.restart_schedule();
     ok &= CHECK(done != 0, "no o_loop_done within %" PRIu64 " cycles", kBudget);
     if (done == 0) return false;
     ok &= CHECK(writes == kNumCh, "%d shadow writes, expected %d", writes, kNumCh);
@@ -299,6 +318,7 @@ class Bench {
   LoopModel model_;
   uint64_t cycle_ = 0;
   bool converged_ = false;
+  int64_t written_off_[16] = {};
 };
 
 // stimulus
@@ -579,6 +599,115 @@ void test_closed(Bench& b) {
   CHECK(worst_off < 0.5, "closed loop offset residual %.3f lsb", worst_off);
 }
 
+// sums at the ends of the exponent range: one word with full power, or every word silent
+Snapshot extreme_sums(std::mt19937_64& r, bool loud) {
+  Snapshot s;
+  s.cnt = loud ? 1u : (1u << kCntW) - 1;
+  for (int c = 0; c < kNumCh; ++c) {
+    const int64_t magnitude = std::min(int64_t{1} << irand(r, 0, 46), kAccMax);
+    s.sums.s1[c] = (irand(r, 0, 1) ? 1 : -1) * std::max<int64_t>(magnitude - irand(r, 0, 3), 0);
+    s.sums.s2[c] = loud ? kAccMax >> irand(r, 0, 2) : 0;
+    s.sums.x[c] = 0;
+  }
+  return s;
+}
+
+// the offset step follows the model from 2^0 down to 2^-KO after a cold restart
+void test_ramp(Bench& b) {
+  const unsigned checked[] = {1, 2, 3, 4, 8, 256};
+  const unsigned ko_values[] = {8, 3, 15};
+  Job j;
+  j.cfg = default_cfg();
+  j.enables = 1;
+  for (const unsigned ko : ko_values) {
+    j.cfg.ko = ko;
+    for (int i = 0; i < 5; ++i) {
+      j.snap = realistic(b.rng(), 12, 1.0, 3000.0, 10.0, 0.0, 0.0);
+      j.state = random_state(b.rng(), 0.05);
+      if (!b.run(j)) return;
+    }
+    b.cold_restart(ko == 3 ? 1 : 40);
+    size_t next = 0;
+    for (unsigned n = 1; n <= 256; ++n) {
+      j.snap = realistic(b.rng(), static_cast<int>(irand(b.rng(), 12, 16)), 1.0, 3000.0, 10.0, 0.0,
+                         0.0);
+      j.state = random_state(b.rng(), 0.05);
+      LoopRun r;
+      if (!b.run(j, &r)) return;
+      if (next == sizeof checked / sizeof checked[0] || n != checked[next]) continue;
+      ++next;
+      unsigned log2n = 0;
+      while ((2u << log2n) <= n) ++log2n;
+      CHECK(r.trace.off_count == n, "KO %u: model counts update %u as %u", ko, n,
+            r.trace.off_count);
+      CHECK(r.trace.koe == std::min(ko, log2n), "KO %u: model KOe %u at update %u", ko,
+            r.trace.koe, n);
+      CHECK(r.clamp_hit == 0, "KO %u update %u: the stimulus reached the clamp", ko, n);
+      for (int c = 0; c < kNumCh; ++c) {
+        const int64_t step = b.written_off(c) - j.state.off[c];
+        CHECK(step == r.trace.f[c], "KO %u update %u ch %d: step %" PRId64 ", model %" PRId64, ko,
+              n, c, step, r.trace.f[c]);
+      }
+    }
+  }
+}
+
+// runs without the offset enable leave the count alone, a restart during a run clears it
+// for the next, and the first update after a restart takes the whole mean at any exponent
+void test_ramp_restart(Bench& b) {
+  Job j;
+  j.cfg = default_cfg();
+  j.cfg.ko = 8;
+  auto loud_run = [&](unsigned enables, int restart_at) {
+    j.snap = realistic(b.rng(), 12, 1.0, 3000.0, 10.0, 0.0, 0.0);
+    j.state = random_state(b.rng(), 0.05);
+    j.enables = enables;
+    LoopRun r;
+    const bool ok = b.run(j, &r, restart_at);
+    return ok ? r.trace.off_count : 0u;
+  };
+  b.cold_restart(3);
+  const unsigned counts[] = {
+      loud_run(1, -1), loud_run(0, -1), loud_run(6, -1), loud_run(1, -1), loud_run(1, 30),
+      loud_run(1, -1), loud_run(7, -1),
+  };
+  const unsigned want[] = {1, 1, 1, 2, 3, 1, 2};
+  for (size_t i = 0; i < sizeof want / sizeof want[0]; ++i) {
+    CHECK(counts[i] == want[i], "run %zu: model count %u, stimulus meant %u", i, counts[i],
+          want[i]);
+  }
+
+  j.enables = 1;
+  for (int i = 0; i < 60; ++i) {
+    b.cold_restart(1);
+    j.snap = extreme_sums(b.rng(), i % 2 == 0);
+    j.state = random_state(b.rng(), 0.5);
+    j.cfg.ko = static_cast<unsigned>(irand(b.rng(), 0, 15));
+    LoopRun r;
+    if (!b.run(j, &r)) return;
+    CHECK(r.trace.koe == 0, "model KOe %u at the first update", r.trace.koe);
+  }
+}
+
+// the count stops at 65,535, so KO 15 holds past it
+void test_ramp_count_stop(Bench& b) {
+  Job j;
+  j.cfg = default_cfg();
+  j.cfg.ko = 15;
+  j.enables = 1;
+  j.snap = realistic(b.rng(), 12, 1.0, 3000.0, 10.0, 0.0, 0.0);
+  j.state = random_state(b.rng(), 0.05);
+  b.cold_restart(1);
+  for (unsigned n = 1; n <= 65540; ++n) {
+    if (n >= 65530 || (n & (n - 1)) == 0) j.snap = extreme_sums(b.rng(), n % 2 == 0);
+    LoopRun r;
+    if (!b.run(j, &r)) return;
+    if (n < 65535) continue;
+    CHECK(r.trace.off_count == 65535 && r.trace.koe == 15, "model count %u KOe %u at update %u",
+          r.trace.off_count, r.trace.koe, n);
+  }
+}
+
 struct Case {
   const char* name;
   void (*fn)(Bench&);
@@ -596,7 +725,8 @@ int main(int argc, char** argv) {
       {"loop_handshake", test_handshake}, {"loop_random", test_random},
       {"loop_realistic", test_realistic}, {"loop_degenerate", test_degenerate},
       {"loop_clamp", test_clamp},         {"loop_converge", test_converge},
-      {"loop_closed", test_closed},
+      {"loop_closed", test_closed},       {"loop_ramp", test_ramp},
+      {"loop_ramp_restart", test_ramp_restart}, {"loop_ramp_count_stop", test_ramp_count_stop},
   };
   std::printf("unit tic_loop NUM_CH=%d DATA_W=%d seed=%" PRIu64 "\n", kNumCh, kDataW, seed);
   int passed = 0;

@@ -140,6 +140,7 @@ class Bench : public UnitBench<Vtic_loop> {
     dut_->i_rst_n = 1;
     step();
     sched_.reset();
+    model_.reset();
     held_ = 0;
   }
 
@@ -177,6 +178,7 @@ class Bench : public UnitBench<Vtic_loop> {
   void cold_restart() {
     dut_->i_cold_restart = 1;
     sched_.restart();
+    model_.restart_schedule();
     step();
   }
 
@@ -184,6 +186,7 @@ class Bench : public UnitBench<Vtic_loop> {
     dut_->i_cold_restart = 1;
     dut_->i_override = 1;
     sched_.override_applied();
+    model_.override_applied();
     step();
   }
 
