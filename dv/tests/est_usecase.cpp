@@ -10,7 +10,7 @@ namespace tic {
 
 LoopCfg spec_loop_cfg(int data_w) {
   LoopCfg c;
-  c.ko = 4;
+  c.ko = 8;
   c.kg = 4;
   c.ks = 4;
   c.kl = 0;
