@@ -149,6 +149,9 @@ builds a test is restricted to; the other tests run in all three.
        ``review_enable_during_run``, ``review_override_mean_shift``,
        ``review_ctrl_after_verdict``
      - all
+   * - loop, end to end
+     - ``track_offset_ramp``
+     - default
    * - random operations
      - ``soak_random_ops``
      - all
@@ -248,6 +251,8 @@ requirements.
        ``review_pulsed_windows``
    * - loop engine, steps, enables and result swaps
      - ``track_exact``, ``release_loop_leakage``, ``review_enable_during_run``
+   * - offset step ramp after reset and after an override
+     - ``track_offset_ramp``
    * - leakage, and gain and skew held at a zero mean
      - ``release_loop_leakage``, ``release_clamp_sticky``,
        ``review_override_mean_shift``
