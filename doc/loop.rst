@@ -247,6 +247,12 @@ loop enabled. The count is cleared by reset and while ``i_cold_restart`` is
 asserted, so the step ramps from 1 through 1/2, 1/4 and so on to ``2^-KO``,
 one halving per doubling of ``n``.
 
+The run that follows the first offset update after a cold restart (``n`` = 1)
+writes the committed offsets and is not counted, whether its window is
+eligible or not. Its window was corrected by the set from before that update,
+so its step would add half the start error again and take an offset of more
+than 43 LSB into the clamp.
+
 The gain error ``ge_c`` (37 bits, units of ``2^-28``) and the skew error
 ``te_c`` (35 bits, units of ``2^-26`` sample period) of a run that ends an
 epoch are those of :doc:`estimator`, section Channel estimates.
@@ -335,9 +341,8 @@ the state committed at the start of window ``W + 1``. An offset error ``x``
 thus follows ``x(n+2) = x(n+1) - mu x(n)`` with ``mu = 2^-KOe``, which is
 stable for ``mu < 1`` and free of overshoot for ``mu <= 1/4``. The ramp of
 ``KOe`` makes the state follow the running mean of every window since the cold
-restart until the step reaches ``2^-KO``. The first updates overshoot by up to
-half the start error and settle within a few windows, because the step falls
-as they go.
+restart until the step reaches ``2^-KO``. Because the run after the first
+update is skipped, a cold start does not overshoot.
 
 The default KO is 8, so after the ramp the loop averages over about 256
 windows. A cold start thus ends with the mean of all its windows, which is
