@@ -248,8 +248,7 @@ asserted, so the step ramps from 1 through 1/2, 1/4 and so on to ``2^-KO``,
 one halving per doubling of ``n``.
 
 The run that follows the first offset update after a cold restart (``n`` = 1)
-writes the committed offsets and is not counted, whether its window is
-eligible or not. Its window was corrected by the set from before that update,
+writes the committed offsets and is not counted. Its window was corrected by the set from before that update,
 so its step would add half the start error again and take an offset of more
 than 43 LSB into the clamp.
 
