@@ -391,6 +391,7 @@ void LoopModel::reset() {
   gs_quiet_count_ = 0;
   updates_ = 0;
   offset_updates_ = 0;
+  offset_skip_ = false;
   held_ = 0;
   converged_ = false;
 }
@@ -413,8 +414,13 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   const int l = w2 > 0 ? lead(w2) : 0;
 
   // offset ramp since the cold restart
-  const bool en_off = enables & 1u;
+  // The run after the first update saw a window corrected by the set from before that update,
+  // so it keeps the committed offsets and is not counted. Any run clears the skip.
+  t.off_skip = offset_skip_;
+  offset_skip_ = false;
+  const bool en_off = (enables & 1u) && !t.off_skip;
   if (en_off && offset_updates_ < 65535) ++offset_updates_;
+  if (en_off && offset_updates_ == 1) offset_skip_ = true;
   const unsigned ramp = offset_updates_ > 0 ? static_cast<unsigned>(lead(offset_updates_)) : 0u;
   t.off_count = offset_updates_;
   t.koe = ramp < cfg.ko ? ramp : cfg.ko;

@@ -297,6 +297,7 @@ struct LoopTrace {
   int64_t rn = 0;
   unsigned off_count = 0;  // offset updates since the cold restart, this run included
   unsigned koe = 0;
+  bool off_skip = false;  // the run after the first update, which keeps the committed offsets
   int64_t m[est::kMaxCh] = {};
   int64_t f[est::kMaxCh] = {};
   int64_t e[est::kMaxCh] = {};  // ge_c of the spectral estimate, 0 when the run has none
@@ -333,15 +334,19 @@ class LoopModel {
   bool cold(const LoopCfg& cfg) const { return updates_ < cfg.n_cold; }
   unsigned updates() const { return updates_; }
   unsigned offset_updates() const { return offset_updates_; }
+  // the next run keeps the committed offsets
+  bool offset_skip() const { return offset_skip_; }
   // an override or the mode away from tracking: the cold phase and the offset ramp start again
   void restart_schedule() {
     updates_ = 0;
     offset_updates_ = 0;
+    offset_skip_ = false;
   }
   // an override also clears the count of quiet gain and skew updates
   void override_applied() {
     updates_ = 0;
     offset_updates_ = 0;
+    offset_skip_ = false;
     gs_quiet_count_ = 0;
   }
   unsigned held() const { return held_; }
@@ -356,6 +361,7 @@ class LoopModel {
   unsigned gs_quiet_count_ = 0;
   unsigned updates_ = 0;
   unsigned offset_updates_ = 0;
+  bool offset_skip_ = false;
   unsigned held_ = 0;
   bool converged_ = false;
 };
