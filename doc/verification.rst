@@ -142,7 +142,7 @@ builds a test is restricted to; the other tests run in all three.
      - ``stats_long_window``
      - smallest
    * - loop clamps
-     - ``offset_clamp``
+     - ``offset_clamp``, ``cold_offset_range``
      - all
    * - loop, end to end
      - ``track_exact``, ``review_pulsed_windows``,
@@ -251,13 +251,13 @@ requirements.
        ``review_pulsed_windows``
    * - loop engine, steps, enables and result swaps
      - ``track_exact``, ``release_loop_leakage``, ``review_enable_during_run``
-   * - offset step ramp after reset and after an override
-     - ``track_offset_ramp``
+   * - offset step ramp after reset and after an override, and the skipped run
+     - ``track_offset_ramp``, ``cold_offset_range``
    * - leakage, and gain and skew held at a zero mean
      - ``release_loop_leakage``, ``release_clamp_sticky``,
        ``review_override_mean_shift``
    * - clamps and their STICKY_MISC bits
-     - ``offset_clamp``, ``release_clamp_sticky``
+     - ``offset_clamp``, ``release_clamp_sticky``, ``cold_offset_range``
    * - CONVERGED and its interrupt
      - ``stats_snapshot``, ``converge_tone``, ``release_irq_converged``
    * - freeze events, STICKY_MISC FREEZE and its interrupt

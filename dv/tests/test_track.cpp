@@ -17,6 +17,29 @@ unsigned ramp_step(unsigned n, unsigned ko) {
   return k;
 }
 
+// offset update count of the k-th run after a cold restart: the second run is skipped
+unsigned ramp_count(unsigned k) { return k < 3 ? 1u : k - 1u; }
+
+// double-precision offsets after each of the first runs from a zero state, for a constant
+// offset error: the result of window W is swapped in at window W + 2, so run k sees the
+// correction of run k - 2
+std::vector<double> ramp_recursion(double target, int runs, unsigned ko, double limit) {
+  std::vector<double> state;
+  double before = 0.0;
+  double last = 0.0;
+  for (int k = 1; k <= runs; ++k) {
+    double next = last;
+    if (k != 2) {
+      const double mu = std::ldexp(1.0, -static_cast<int>(ramp_step(ramp_count(k), ko)));
+      next = std::clamp(last + mu * (target - before), -limit, limit);
+    }
+    before = last;
+    last = next;
+    state.push_back(next);
+  }
+  return state;
+}
+
 // steps until the next loop result is swapped in, then past the swap
 bool next_result(Tb& tb, EstEnv& env, uint64_t limit) {
   size_t seen = env.swaps.size();
@@ -31,18 +54,19 @@ bool next_result(Tb& tb, EstEnv& env, uint64_t limit) {
   return false;
 }
 
-// the offset update count and step of every run started after a cold restart
+// the offset update count, step and skip of every run started after a cold restart
 bool check_ramp(EstEnv& env, uint64_t restart_cycle, unsigned ko, const char* phase) {
   bool ok = true;
-  unsigned n = 0;
+  unsigned k = 0;
   for (const EstEnv::Run& r : env.runs) {
     if (r.cycle <= restart_cycle) continue;
-    ++n;
+    ++k;
     const LoopTrace& t = r.run.trace;
-    ok &= TIC_CHECK(t.off_count == n && t.koe == ramp_step(n, ko),
-                    "%s: run on window %llu: count %u KOe %u, expected %u and %u", phase,
-                    static_cast<unsigned long long>(r.window), t.off_count, t.koe, n,
-                    ramp_step(n, ko));
+    const unsigned n = ramp_count(k);
+    ok &= TIC_CHECK(t.off_count == n && t.koe == ramp_step(n, ko) && t.off_skip == (k == 2),
+                    "%s: run %u on window %llu: count %u KOe %u skip %d, expected %u, %u and %d",
+                    phase, k, static_cast<unsigned long long>(r.window), t.off_count, t.koe,
+                    t.off_skip, n, ramp_step(n, ko), k == 2);
   }
   return ok;
 }
@@ -114,9 +138,8 @@ TIC_TEST(track_exact, TIC_ALL) {
 }
 
 // offset updates from reset on band noise at the reset steps, then again after an override.
-// ACT_* is checked against the models after every result swap. The model's offsets from reset
-// are also checked against a double-precision recursion of the loop: the result of window W
-// is swapped in at window W + 2, so update k sees the correction of update k - 2.
+// ACT_* is checked against the models after every result swap, and the model's offsets from
+// reset against the double-precision recursion started from the first update.
 TIC_TEST(track_offset_ramp, TIC_CFG_DEFAULT) {
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
@@ -131,21 +154,21 @@ TIC_TEST(track_offset_ramp, TIC_CFG_DEFAULT) {
   write_ctrl(tb, TIC_MODE_TRACKING, 1);
 
   const int nc = tb.num_ch();
-  const int cold_updates = 6;
-  const int override_updates = 4;
+  const int cold_runs = 6;
+  const int override_runs = 4;
   const uint64_t limit = tb.cycle() + 30 * tb.window_cycles(12);
   std::vector<CoefBank> banks;
-  for (int k = 1; k <= cold_updates; ++k) {
-    TIC_REQUIRE(next_result(tb, env, limit), "no loop result for update %d", k);
+  for (int k = 1; k <= cold_runs; ++k) {
+    TIC_REQUIRE(next_result(tb, env, limit), "no loop result for run %d", k);
     char where[48];
-    std::snprintf(where, sizeof where, "update %d from reset", k);
+    std::snprintf(where, sizeof where, "run %d from reset", k);
     check_active(tb, env, where);
     banks.push_back(env.coef.active);
   }
   check_ramp(env, 0, ko, "from reset");
-  TIC_REQUIRE(env.runs.size() >= static_cast<size_t>(cold_updates), "%zu runs",
+  TIC_REQUIRE(env.runs.size() >= static_cast<size_t>(cold_runs), "%zu runs",
               env.runs.size());
-  for (int k = 1; k < cold_updates; ++k)
+  for (int k = 1; k < cold_runs; ++k)
     TIC_REQUIRE(env.runs[k].window == env.runs[0].window + static_cast<uint64_t>(k),
                 "run %d on window %llu, the first on %llu", k,
                 static_cast<unsigned long long>(env.runs[k].window),
@@ -160,19 +183,17 @@ TIC_TEST(track_offset_ramp, TIC_CFG_DEFAULT) {
   const double tolerance = 0.02 * static_cast<double>(largest) + 8.0;
   double worst = 0.0;
   for (int c = 0; c < nc; ++c) {
-    const double start = static_cast<double>(banks[0].off[c]);
-    double before = 0.0;
-    double last = 0.0;
-    for (int k = 1; k <= cold_updates; ++k) {
-      const double mu = std::ldexp(1.0, -static_cast<int>(ramp_step(k, ko)));
-      const double next = std::clamp(last + mu * (start - before), -limit_off, limit_off);
-      before = last;
-      last = next;
-      const double error = std::fabs(static_cast<double>(banks[k - 1].off[c]) - next);
+    const std::vector<double> expect =
+        ramp_recursion(static_cast<double>(banks[0].off[c]), cold_runs, ko, limit_off);
+    for (int k = 1; k <= cold_runs; ++k) {
+      const double error = std::fabs(static_cast<double>(banks[k - 1].off[c]) - expect[k - 1]);
       worst = std::max(worst, error);
-      TIC_CHECK(error <= tolerance, "update %d ch %d: model offset %lld, recursion %.1f", k, c,
-                static_cast<long long>(banks[k - 1].off[c]), next);
+      TIC_CHECK(error <= tolerance, "run %d ch %d: model offset %lld, recursion %.1f", k, c,
+                static_cast<long long>(banks[k - 1].off[c]), expect[k - 1]);
     }
+    TIC_CHECK(banks[1].off[c] == banks[0].off[c],
+              "ch %d: the skipped run moved ACT_OFF from %lld to %lld", c,
+              static_cast<long long>(banks[0].off[c]), static_cast<long long>(banks[1].off[c]));
   }
 
   // override, then the ramp again
@@ -187,17 +208,89 @@ TIC_TEST(track_offset_ramp, TIC_CFG_DEFAULT) {
       if (env.swaps[i].kind == CoefModel::kApply) apply_cycle = env.swaps[i].cycle;
   }
   TIC_REQUIRE(apply_cycle != 0, "the override was not swapped in");
-  for (int k = 1; k <= override_updates; ++k) {
-    TIC_REQUIRE(next_result(tb, env, limit), "no loop result for update %d after the override",
+  for (int k = 1; k <= override_runs; ++k) {
+    TIC_REQUIRE(next_result(tb, env, limit), "no loop result for run %d after the override",
                 k);
     char where[48];
-    std::snprintf(where, sizeof where, "update %d after the override", k);
+    std::snprintf(where, sizeof where, "run %d after the override", k);
     check_active(tb, env, where);
   }
   check_ramp(env, apply_cycle, ko, "after the override");
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
   figure("track_offset_ramp num_ch=%d ko=%u first_move=%lld recursion_error=%.1f", nc, ko,
          static_cast<long long>(largest), worst);
+}
+
+// cold starts with every sub-ADC offset half an LSB inside the correction range, with random
+// signs and then with channel 0 alone at the positive end. The first update takes the whole
+// offset and the skipped run keeps it, so no run may reach the offset clamp.
+TIC_TEST(cold_offset_range, TIC_ALL) {
+  const int nc = tb.num_ch();
+  const double magnitude = 63.5;
+  const double unit = 64.0;
+  const double limit_off = TIC_OFF_CLAMP;
+  const double tolerance = 16.0;
+  const int runs = 8;
+  const char* const patterns[] = {"random signs", "one positive"};
+  double worst = 0.0;
+  int checked = 0;
+
+  for (int pattern = 0; pattern < 2; ++pattern) {
+    EstEnv env(tb);
+    AdcModel adc(nc, tb.data_w(), tb.seed() + static_cast<uint64_t>(pattern));
+    adc.zero_mismatch();
+    std::vector<double> target(nc);
+    for (int c = 0; c < nc; ++c) {
+      const bool positive = pattern == 0 ? tb.rand_int(0, 1) == 1 : c == 0;
+      adc.channel(c).offset_lsb = positive ? magnitude : -magnitude;
+      target[c] = unit * adc.channel(c).offset_lsb;
+    }
+    adc.add_noise_band(0.14, 0.23, 0.15, 200);
+    AdcSource src(tb, adc);
+    cold_start(tb);
+    const unsigned ko = est_read(tb, TIC_REG_STEP) & 0xFu;
+
+    // every run from the cold start, against the models, STICKY_MISC and the recursion
+    const uint64_t limit = tb.cycle() + (runs + 8) * tb.window_cycles(12);
+    for (int k = 1; k <= runs; ++k) {
+      TIC_REQUIRE(next_result(tb, env, limit), "%s: no loop result for run %d", patterns[pattern],
+                  k);
+      char where[48];
+      std::snprintf(where, sizeof where, "%s, run %d", patterns[pattern], k);
+      check_active(tb, env, where);
+      const uint32_t misc = est_read(tb, TIC_REG_STICKY_MISC);
+      TIC_CHECK((misc & TIC_SM_CLAMP_OFF) == 0, "%s: STICKY_MISC 0x%x", where, misc);
+    }
+    check_ramp(env, 0, ko, patterns[pattern]);
+    TIC_REQUIRE(env.runs.size() >= static_cast<size_t>(runs), "%s: %zu runs", patterns[pattern],
+                env.runs.size());
+    for (int k = 0; k < runs; ++k) {
+      const EstEnv::Run& r = env.runs[k];
+      TIC_CHECK(r.window == env.runs[0].window + static_cast<uint64_t>(k),
+                "%s: run %d on window %llu, the first on %llu", patterns[pattern], k + 1,
+                static_cast<unsigned long long>(r.window),
+                static_cast<unsigned long long>(env.runs[0].window));
+      TIC_CHECK((r.run.clamp_hit & 1u) == 0, "%s: run %d hit the offset clamp in the model",
+                patterns[pattern], k + 1);
+    }
+
+    // the shadow offsets of every run against the double-precision recursion
+    for (int c = 0; c < nc; ++c) {
+      const std::vector<double> expect = ramp_recursion(target[c], runs, ko, limit_off);
+      for (int k = 1; k <= runs; ++k) {
+        const int64_t state = env.runs[k - 1].run.result.off[c];
+        const double result = std::ldexp(static_cast<double>(state), -10);
+        const double error = std::fabs(result - expect[k - 1]);
+        worst = std::max(worst, error);
+        ++checked;
+        TIC_CHECK(error <= tolerance, "%s: run %d ch %d: offset %.1f, recursion %.1f",
+                  patterns[pattern], k, c, result, expect[k - 1]);
+      }
+    }
+    TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", patterns[pattern], env.errors);
+  }
+  figure("cold_offset_range num_ch=%d runs=%d offsets_checked=%d recursion_error=%.2f", nc, runs,
+         checked, worst);
 }
 
 }  // namespace tic
