@@ -212,6 +212,7 @@ module tic_loop
   logic        [             3:0]               skew_step_log2;
   logic        [  UPD_STAGES-1:0]               upd_valid_r;
   logic        [        CH_W-1:0]               upd_ch_r          [UPD_STAGES];
+  logic                                         off_skip;
   logic signed [  OFF_STEP_W-1:0]               off_step;
   logic signed [      EST_GE_W:0]               upd_gain_rnd_r;
   logic signed [      EST_TE_W:0]               upd_skew_rnd_r;
@@ -402,6 +403,7 @@ module tic_loop
         conv_epochs_r <= i_est_cfg.conv_epochs;
         loop_en_r     <= i_loop_en;
         en_r          <= i_loop_en & (epoch_r ? 3'b111 : 3'(1 << EN_OFF));
+        en_r[EN_OFF]  <= i_loop_en[EN_OFF] && !off_skip;
         cold_run_r    <= o_cold;
         n_r           <= N_W'(i_snap_cnt) << (4 - CH_W);
         w2_r          <= s2_or;
@@ -488,6 +490,7 @@ module tic_loop
       .i_load_shift  (phase_r == PH_SHIFTS),
       .i_mean_exp    (mean_exp),
       .i_mean        (mean_r[count_ch]),
+      .o_skip        (off_skip),
       .o_step        (off_step)
   );
 

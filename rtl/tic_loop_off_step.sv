@@ -15,6 +15,7 @@ module tic_loop_off_step #(
     input  logic                     i_load_shift,
     input  logic signed [ EXP_W-1:0] i_mean_exp,
     input  logic signed [MEAN_W-1:0] i_mean,
+    output logic                     o_skip,
     output logic signed [STEP_W-1:0] o_step
 );
 
@@ -35,6 +36,7 @@ module tic_loop_off_step #(
   localparam shifted_t STEP_MIN = -STEP_MAX - 1;
 
   logic        [COUNT_W-1:0] updates_r;
+  logic                      skip_r;
   logic        [   KO_W-1:0] updates_log2;
   logic        [   KO_W-1:0] ko_eff_r;
   exp_t                      so_r;
@@ -53,10 +55,22 @@ module tic_loop_off_step #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_cold_restart) begin
       updates_r <= '0;
-    end else if (i_start && i_off_en && updates_r != '1) begin
+    end else if (i_start && i_off_en && !skip_r && updates_r != '1) begin
       updates_r <= updates_r + 1'b1;
     end
   end
+
+  // the run after the first update saw a window corrected by the old offsets, so it keeps
+  // the committed offsets and is not counted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_cold_restart) begin
+      skip_r <= 1'b0;
+    end else if (i_start) begin
+      skip_r <= !skip_r && i_off_en && updates_r == '0;
+    end
+  end
+
+  assign o_skip = skip_r;
 
   always_comb begin
     updates_log2 = '0;
@@ -146,11 +160,14 @@ module tic_loop_off_step #(
       end
       if (i_cold_restart) begin
         first_pending_r <= 1'b1;
-      end else if (i_start && i_off_en) begin
+      end else if (i_start && i_off_en && !skip_r) begin
         first_pending_r <= 1'b0;
       end
     end
   end
+
+  a_skip_after_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_r |-> updates_r == COUNT_W'(1));
 
   a_ko_eff_within_ko :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_shift |-> ko_eff_r <= i_ko);

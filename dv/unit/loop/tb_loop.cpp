@@ -628,12 +628,22 @@ void test_ramp(Bench& b) {
     }
     b.cold_restart(ko == 3 ? 1 : 40);
     size_t next = 0;
-    for (unsigned n = 1; n <= 256; ++n) {
+    for (unsigned run = 1; run <= 257; ++run) {
       j.snap = realistic(b.rng(), static_cast<int>(irand(b.rng(), 12, 16)), 1.0, 3000.0, 10.0, 0.0,
                          0.0);
       j.state = random_state(b.rng(), 0.05);
       LoopRun r;
       if (!b.run(j, &r)) return;
+      // the second run after the restart is skipped and writes the committed offsets
+      const unsigned n = run == 1 ? 1 : run - 1;
+      if (run == 2) {
+        CHECK(r.trace.off_skip, "KO %u: the model does not skip the second run", ko);
+        for (int c = 0; c < kNumCh; ++c) {
+          CHECK(b.written_off(c) == j.state.off[c], "KO %u ch %d: skipped run wrote %" PRId64
+                ", committed %" PRId64, ko, c, b.written_off(c), j.state.off[c]);
+        }
+        continue;
+      }
       if (next == sizeof checked / sizeof checked[0] || n != checked[next]) continue;
       ++next;
       unsigned log2n = 0;
@@ -652,8 +662,9 @@ void test_ramp(Bench& b) {
   }
 }
 
-// runs without the offset enable leave the count alone, a restart during a run clears it
-// for the next, and the first update after a restart takes the whole mean at any exponent
+// the run after the first update is skipped whatever its enables, runs without the offset
+// enable leave the count alone, a restart during a run clears it for the next, and the first
+// update after a restart takes the whole mean at any exponent
 void test_ramp_restart(Bench& b) {
   Job j;
   j.cfg = default_cfg();
@@ -671,7 +682,7 @@ void test_ramp_restart(Bench& b) {
       loud_run(1, -1), loud_run(0, -1), loud_run(6, -1), loud_run(1, -1), loud_run(1, 30),
       loud_run(1, -1), loud_run(7, -1),
   };
-  const unsigned want[] = {1, 1, 1, 2, 3, 1, 2};
+  const unsigned want[] = {1, 1, 1, 2, 3, 1, 1};
   for (size_t i = 0; i < sizeof want / sizeof want[0]; ++i) {
     CHECK(counts[i] == want[i], "run %zu: model count %u, stimulus meant %u", i, counts[i],
           want[i]);
@@ -698,13 +709,13 @@ void test_ramp_count_stop(Bench& b) {
   j.snap = realistic(b.rng(), 12, 1.0, 3000.0, 10.0, 0.0, 0.0);
   j.state = random_state(b.rng(), 0.05);
   b.cold_restart(1);
-  for (unsigned n = 1; n <= 65540; ++n) {
-    if (n >= 65530 || (n & (n - 1)) == 0) j.snap = extreme_sums(b.rng(), n % 2 == 0);
+  for (unsigned run = 1; run <= 65541; ++run) {
+    if (run >= 65530 || (run & (run - 1)) == 0) j.snap = extreme_sums(b.rng(), run % 2 == 0);
     LoopRun r;
     if (!b.run(j, &r)) return;
-    if (n < 65535) continue;
-    CHECK(r.trace.off_count == 65535 && r.trace.koe == 15, "model count %u KOe %u at update %u",
-          r.trace.off_count, r.trace.koe, n);
+    if (run < 65536) continue;
+    CHECK(r.trace.off_count == 65535 && r.trace.koe == 15, "model count %u KOe %u at run %u",
+          r.trace.off_count, r.trace.koe, run);
   }
 }
 
