@@ -141,6 +141,7 @@ class Bench : public UnitBench<Vtic_loop> {
     dut_->i_rst_n = 1;
     step();
     sched_.reset();
+    model_.reset();
     held_ = 0;
   }
 
@@ -179,6 +180,7 @@ class Bench : public UnitBench<Vtic_loop> {
   void cold_restart() {
     dut_->i_cold_restart = 1;
     sched_.restart();
+    model_.restart_schedule();
     step();
   }
 
@@ -186,6 +188,7 @@ class Bench : public UnitBench<Vtic_loop> {
     dut_->i_cold_restart = 1;
     dut_->i_override = 1;
     sched_.override_applied();
+    model_.override_applied();
     step();
   }
 
