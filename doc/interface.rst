@@ -360,8 +360,8 @@ W1S write one to set.
      - VERSION
      - [31:16] MAJOR, [15:0] MINOR
      - RO
-     - 0x00010000
-     - release of the block and its register map, 1.0
+     - 0x00010001
+     - release of the block and its register map, 1.1
    * - 0x008
      - CONFIG
      - [4:0] NUM_CH, [12:8] DATA_W, [20:16] DIFF_TAPS, [28:24] LATENCY

@@ -4,7 +4,7 @@
 #include <stdint.h>
 
 #define TIC_BLOCK_ID       0x54494143u
-#define TIC_BLOCK_VERSION  0x00010000u
+#define TIC_BLOCK_VERSION  0x00010001u
 
 /* register byte offsets */
 #define TIC_REG_ID             0x000u

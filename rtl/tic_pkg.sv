@@ -184,7 +184,7 @@ package tic_pkg;
   // register map, byte addresses
   localparam int APB_ADDR_W = 12;
   localparam logic [31:0] BLOCK_ID = 32'h5449_4143;
-  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0001;
 
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_VERSION = 12'h004;

@@ -251,7 +251,7 @@ uint32_t DpModel::reset_value(uint32_t addr) const {
     case TIC_REG_ID:
       return 0x54494143u;
     case TIC_REG_VERSION:
-      return 0x00010000u;
+      return 0x00010001u;
     case TIC_REG_CONFIG:
       return static_cast<uint32_t>(num_ch_) | (uint32_t(data_w_) << 8) |
              (uint32_t(diff_taps_) << 16) | (uint32_t(kDpLatency) << 24);

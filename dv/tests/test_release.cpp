@@ -12,7 +12,7 @@ namespace tic {
 
 namespace {
 
-constexpr uint32_t kVersion = 0x00010000u;
+constexpr uint32_t kVersion = 0x00010001u;
 constexpr uint32_t kBlockId = 0x54494143u;
 
 // the next verdict of the model, returned once the loop run on it is over

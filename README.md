@@ -163,7 +163,6 @@ doc/estimator.rst gives its figures and the values it chose.
 - The test plan has no cover points for the estimator yet (a dropped block of
   each kind, a restart, a held mode, the pause for the weights, the first
   epoch); the unit testbenches check each of these events.
-- VERSION still reads 1.0, although the register map has grown.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
