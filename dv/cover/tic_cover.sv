@@ -159,25 +159,31 @@ module tic_cover_stats
     input logic i_blk_pass,
     input logic i_pass_blk,
     input logic i_pass_before,
-    input logic i_acc_sat
+    input logic i_acc_sat,
+    input logic i_wstart,
+    input logic i_apply,
+    input logic i_est_restart
 );
 
   // the first two verdicts after reset have no real block before the middle one
   logic [1:0] verdicts_r;
   logic       prev_valid_r;
   logic       prev_bypass_r;
+  logic       apply_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       verdicts_r    <= '0;
       prev_valid_r  <= 1'b0;
       prev_bypass_r <= 1'b0;
+      apply_r       <= 1'b0;
     end else begin
       if (i_blk_verdict_valid && verdicts_r != 2'd2) begin
         verdicts_r <= verdicts_r + 1'b1;
       end
       prev_valid_r  <= i_valid;
       prev_bypass_r <= i_bypass;
+      apply_r       <= i_wstart & i_apply;
     end
   end
 
@@ -198,6 +204,47 @@ module tic_cover_stats
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     prev_valid_r && !prev_bypass_r && i_valid && i_bypass);
 
+  // estimator restarts, the override flag taken one register later like the restart
+  cp_est_restart_swap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_est_restart && !apply_r);
+  cp_est_restart_override :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_est_restart && apply_r);
+
+endmodule
+
+module tic_cover_est_ctrl (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_complete,
+    input logic i_bad,
+    input logic i_blind,
+    input logic i_epoch_end,
+    input logic i_restart,
+    input logic i_period_start,
+    input logic i_paused,
+    input logic i_first_end
+);
+
+  // block dropped for one reason alone
+  cp_est_drop_gated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_complete && i_bad && !i_blind && !i_epoch_end && !i_restart);
+  cp_est_drop_blind :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_complete && i_blind && !i_bad && !i_epoch_end && !i_restart);
+  cp_est_drop_epoch_end :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_complete && i_epoch_end && !i_bad && !i_blind && !i_restart);
+  cp_est_drop_restart :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_complete && i_restart && !i_bad && !i_blind && !i_epoch_end);
+
+  // epochs and weights
+  cp_est_capture_paused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_period_start && i_paused);
+  cp_est_first_epoch_end :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_first_end);
+
 endmodule
 
 module tic_cover_loop
@@ -206,7 +253,10 @@ module tic_cover_loop
     input logic       i_clk,
     input logic       i_rst_n,
     input logic [2:0] i_clamp_hit,
-    input logic       i_converged
+    input logic       i_converged,
+    input logic       i_done,
+    input logic       i_gs_update,
+    input logic       i_cold_run
 );
 
   // loop results
@@ -218,6 +268,30 @@ module tic_cover_loop
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_clamp_hit[EN_SKEW]);
   cp_converged_rise :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_converged));
+
+  // epoch runs that move gain or skew
+  cp_epoch_update_cold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && i_gs_update && i_cold_run);
+  cp_epoch_update_tracking :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && i_gs_update && !i_cold_run);
+
+endmodule
+
+module tic_cover_loop_solve #(
+    parameter int MODES = 4
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_done,
+    input logic [MODES-1:0] i_held,
+    input logic             i_update
+);
+
+  // mode holds
+  cp_solve_some_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && i_held != '0 && i_update);
+  cp_solve_all_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_done && !i_update);
 
 endmodule
 
@@ -349,14 +423,43 @@ bind tic_stats tic_cover_stats u_cover (
     .i_blk_pass         (i_blk_pass),
     .i_pass_blk         (pass_blk_r),
     .i_pass_before      (pass_before_r),
-    .i_acc_sat          (o_acc_sat)
+    .i_acc_sat          (o_acc_sat),
+    .i_wstart           (tag_r.wstart),
+    .i_apply            (tag_r.apply),
+    .i_est_restart      (est_restart_r)
+);
+
+bind tic_est_ctrl tic_cover_est_ctrl u_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_complete    (complete),
+    .i_bad         (ent_bad_r[done_ent]),
+    .i_blind       (ent_blind_r[done_ent]),
+    .i_epoch_end   (ent_epoch_r[done_ent]),
+    .i_restart     (ent_restart_r[done_ent]),
+    .i_period_start(period_start),
+    .i_paused      (paused),
+    .i_first_end   (i_verdict_valid & first_end)
 );
 
 bind tic_loop tic_cover_loop u_cover (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_clamp_hit(o_clamp_hit),
-    .i_converged(o_converged)
+    .i_converged(o_converged),
+    .i_done     (o_loop_done),
+    .i_gs_update(o_gs_update),
+    .i_cold_run (cold_run_r)
+);
+
+bind tic_loop_solve tic_cover_loop_solve #(
+    .MODES(MODES)
+) u_cover (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_done  (o_done),
+    .i_held  (o_held),
+    .i_update(o_update)
 );
 
 bind tic_regs tic_cover_regs #(

@@ -1,5 +1,6 @@
 #include "est_env.h"
 #include "est_usecase.h"
+#include "tic_model_dp.h"
 #include "tic_regs.h"
 
 namespace tic {
@@ -35,6 +36,45 @@ TIC_TEST(offset_clamp, TIC_ALL) {
   const ActBank a = read_active_bank(tb);
   TIC_CHECK(a.bank.off[0] == kClampOff, "ACT_OFF[0] %d, clamp %d", static_cast<int>(a.bank.off[0]),
             kClampOff);
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+// a tone at 3 fs / (2 NUM_CH) sits on its own mode-3 image, so the runs that end an epoch
+// hold mode 3 and solve the others; EST_HELD and the active bank follow the models
+TIC_TEST(est_hold_one_mode, TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
+  constexpr unsigned kHeldMode = 3;
+  constexpr int kEpochs = 3;
+  EstEnv env(tb);
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  adc.add_tone(kHeldMode / (2.0 * tb.num_ch()), tone_amplitude(tb.data_w()), 0.3);
+  AdcSource src(tb, adc);
+  const uint64_t limit = short_epoch_cycles(tb, kEpochs);
+  tb.set_cycle_limit(limit + 4 * tb.window_cycles(12) + 100000);
+  cold_start(tb);
+  short_epochs(tb, 1, n_cold_of(kEstSchedReset), conv_epochs_of(kEstSchedReset));
+
+  int partial = 0;
+  int solved = 0;
+  size_t seen = 0;
+  // read late in the window, after the longest run that ends an epoch
+  while (partial < 2 && tb.cycle() < limit) {
+    to_fraction(tb, env, 0.75);
+    const uint32_t held = est_read(tb, TIC_REG_EST_HELD);
+    TIC_CHECK(held == env.loop.held(), "EST_HELD 0x%x, model 0x%x", held, env.loop.held());
+    for (; seen < env.runs.size(); ++seen) {
+      const EstEnv::Run& r = env.runs[seen];
+      if (!r.ends_epoch || r.first_epoch) continue;
+      ++solved;
+      TIC_CHECK(r.run.trace.held == 1u << (kHeldMode - 1), "epoch run %d held 0x%x, expected 0x%x",
+                solved, r.run.trace.held, 1u << (kHeldMode - 1));
+      if (r.run.trace.held != 0 && r.run.trace.gs_update) ++partial;
+    }
+  }
+  figure("est_hold_one_mode num_ch=%d solved=%d partial=%d cycles=%llu", tb.num_ch(), solved,
+         partial, static_cast<unsigned long long>(tb.cycle()));
+  TIC_CHECK(partial >= 2, "only %d epoch runs held some modes and solved the rest", partial);
+  check_active(tb, env, "est_hold_one_mode");
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 

@@ -68,7 +68,7 @@ TIC_TEST(release_id_version, TIC_ALL) {
   tb.reset(2);
   const uint32_t version = est_read(tb, TIC_REG_VERSION);
   TIC_CHECK(version == kVersion, "VERSION reads 0x%08x, expected 0x%08x", version, kVersion);
-  TIC_CHECK((version >> 16) == 1u && (version & 0xFFFFu) == 0u, "VERSION %u.%u, expected 1.0",
+  TIC_CHECK((version >> 16) == 1u && (version & 0xFFFFu) == 1u, "VERSION %u.%u, expected 1.1",
             version >> 16, version & 0xFFFFu);
   const uint32_t id = est_read(tb, TIC_REG_ID);
   TIC_CHECK(id == kBlockId, "ID reads 0x%08x, expected 0x%08x", id, kBlockId);
