@@ -180,6 +180,9 @@ builds a test is restricted to; the other tests run in all three.
      - ``est_short_window_runs``
      - smallest
    * - spectral estimator
+     - ``est_hold_one_mode``
+     - default, largest
+   * - spectral estimator
      - ``est_grid_wide``, ``est_grid_fs16``, ``est_grid_fs64``,
        ``est_grid_fs256``, ``est_grid_tones``, ``est_full_step_w20``,
        ``est_converged_w12``, ``est_converged_w20`` (perf)
@@ -401,12 +404,52 @@ changes. They are compiled only into the coverage builds.
      - ``tic_stats``
      - a valid bypass word is followed by a valid corrected word, and the
        reverse
+   * - ``cp_est_restart_swap``
+     - ``tic_stats``
+     - a restart reaches the estimator at the swap of a loop result with a gain
+       or skew update
+   * - ``cp_est_restart_override``
+     - ``tic_stats``
+     - a restart reaches the estimator at an override
+   * - ``cp_est_drop_gated``
+     - ``tic_est_ctrl``
+     - a block completes and is dropped only because one of its words was
+       gated, a bypass word or overrange
+   * - ``cp_est_drop_blind``
+     - ``tic_est_ctrl``
+     - a block completes and is dropped only because its qualifier block
+       failed
+   * - ``cp_est_drop_epoch_end``
+     - ``tic_est_ctrl``
+     - a block completes and is dropped only because an epoch ended while it
+       was in flight
+   * - ``cp_est_drop_restart``
+     - ``tic_est_ctrl``
+     - a block completes and is dropped only because a restart took effect
+       while it was in flight
+   * - ``cp_est_capture_paused``
+     - ``tic_est_ctrl``
+     - a capture slot passes without a capture because weights are being
+       formed
+   * - ``cp_est_first_epoch_end``
+     - ``tic_est_ctrl``
+     - the first epoch ends at a verdict
    * - ``cp_clamp_offset``, ``cp_clamp_gain``, ``cp_clamp_skew``
      - ``tic_loop``
      - a loop run ends with that parameter at its clamp
    * - ``cp_converged_rise``
      - ``tic_loop``
      - CONVERGED rises
+   * - ``cp_epoch_update_cold``, ``cp_epoch_update_tracking``
+     - ``tic_loop``
+     - a run that ends an epoch moves gain or skew with the cold steps, and
+       with the tracking steps
+   * - ``cp_solve_some_held``
+     - ``tic_loop_solve``
+     - a solve holds at least one mode and solves another
+   * - ``cp_solve_all_held``
+     - ``tic_loop_solve``
+     - a solve holds every mode
    * - ``cp_pslverr_unmapped``
      - ``tic_regs``
      - PSLVERR for an aligned address that maps no register
@@ -453,6 +496,14 @@ one block and ``2 NUM_CH + 52`` cycles after its start, and the engine needs at
 most 261 cycles more. It is therefore done within 602 cycles, and the shortest
 window lasts 1,024 cycles. The rule that cancels such a result is exercised by the
 ``tic_coef`` unit testbench (``window_at_start`` and ``window_inside_run``).
+
+``cp_solve_some_held`` is reached by ``est_hold_one_mode``, whose tone at
+``3 fs / (2 NUM_CH)`` lies on its own mode-3 image, so that mode is held and
+the others are solved. A block that completes between a window end and the
+verdict of that window has no cover point, because it cannot happen. The
+capture offset puts every completion 576 word slots after a multiple of
+1,024, after the verdict of a window that ended there (:doc:`estimator`,
+Timeline).
 
 Only RTL files count towards the line and branch figures. The regions left out
 are listed with their reasons in ``scripts/coverage_exclude.txt``:

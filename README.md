@@ -108,7 +108,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | the same, noise fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -86.2, -73.9, -88.6, -87.9, -51.1 dBFS | -72 dBFS | `make -C dv run CFG=default PERF=1 TEST=est_grid_fs16` |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 2 min 30 s, the others under 30 s | all pass | `make formal` |
 | RTL line and branch coverage, three CI builds | 99.1% and 98.2% | 90% | `make coverage` |
-| cover points of the test plan | 45 of 45 hit | all | `make coverage` |
+| cover points of the test plan | 57 of 57 hit | all | `make coverage` |
 | planted faults (deliberate test bugs on copies) | 48 killed, 1 proven equivalent, 2 waived of 51 | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
 `make study` runs the estimator in double precision on the block's timeline
@@ -160,9 +160,6 @@ doc/estimator.rst gives its figures and the values it chose.
   cycles without a read. The flow's behavioural model of the macros writes
   `wd_in | mem` instead of `wd_in`, so a gate-level run needs macro models of
   its own.
-- The test plan has no cover points for the estimator yet (a dropped block of
-  each kind, a restart, a held mode, the pause for the weights, the first
-  epoch); the unit testbenches check each of these events.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
