@@ -99,13 +99,11 @@ double probe_worst(Tb& tb, AdcModel& adc, const std::vector<double>& freqs, cons
 
 const std::vector<double> kBandProbes = {0.031, 0.077, 0.113, 0.171, 0.219, 0.283, 0.331, 0.389};
 
-// a noise case of use case 2: cold start within 2^24 aggregate samples, then the worst of
-// probes at the band's centre and edges, with the worst probe over the whole band beside it
-void noise_case(Tb& tb, double lo, double hi, const char* group) {
+// cold start within 2^24 aggregate samples on the converter's signal, then the worst of
+// probes at the given frequencies, with the worst probe over the whole band beside it
+void converge_and_probe(Tb& tb, AdcModel& adc, const std::vector<double>& own_probes,
+                        const char* group, const std::string& input) {
   EstEnv env(tb);
-  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed() ^ static_cast<uint64_t>(lo * 1e6 + hi * 1e3));
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
-  adc.add_noise_band(std::max(lo, 0.001), hi, 0.25, 200);
   AdcSource src(tb, adc);
   est_cold_start(tb, 12);
   const uint64_t start = tb.cycle();
@@ -113,14 +111,34 @@ void noise_case(Tb& tb, double lo, double hi, const char* group) {
   check_active(tb, env, group);
   TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", group, env.errors);
   write_ctrl(tb, TIC_MODE_FROZEN, 7);
-  const double own = probe_worst(tb, adc, {lo, 0.5 * (lo + hi), hi}, group);
+  const double own = probe_worst(tb, adc, own_probes, group);
   const double band = probe_worst(tb, adc, kBandProbes, group);
-  figure("%s num_ch=%d data_w=%d taps=%d band=%.4f-%.4f own_dbfs=%.2f band_dbfs=%.2f epochs=%u "
-         "updates=%d",
-         group, tb.num_ch(), tb.data_w(), tb.diff_taps(), lo, hi, own, band, env.spectral.epochs(),
-         updates(env));
-  TIC_CHECK(own < kSpurTarget, "%s: band %.4f-%.4f worst probe %.2f dBFS, target %.1f", group, lo,
-            hi, own, kSpurTarget);
+  figure("%s num_ch=%d data_w=%d taps=%d %s own_dbfs=%.2f band_dbfs=%.2f epochs=%u updates=%d",
+         group, tb.num_ch(), tb.data_w(), tb.diff_taps(), input.c_str(), own, band,
+         env.spectral.epochs(), updates(env));
+  TIC_CHECK(own < kSpurTarget, "%s: %s worst probe %.2f dBFS, target %.1f", group, input.c_str(),
+            own, kSpurTarget);
+}
+
+// a noise case of use case 2, probed at the band's centre and edges
+void noise_case(Tb& tb, double lo, double hi, const char* group) {
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed() ^ static_cast<uint64_t>(lo * 1e6 + hi * 1e3));
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  adc.add_noise_band(std::max(lo, 0.001), hi, 0.25, 200);
+  char input[64];
+  std::snprintf(input, sizeof input, "band=%.4f-%.4f", lo, hi);
+  converge_and_probe(tb, adc, {lo, 0.5 * (lo + hi), hi}, group, input);
+}
+
+// two tones of half the probe amplitude each, probed at both frequencies
+void two_tone_case(Tb& tb, double f1, double f2, const char* group) {
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed() ^ static_cast<uint64_t>(f1 * 1e9 + f2 * 1e6));
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  adc.add_tone(f1, 0.5 * tone_amplitude(tb.data_w()), 0.4);
+  adc.add_tone(f2, 0.5 * tone_amplitude(tb.data_w()), 1.3);
+  char input[64];
+  std::snprintf(input, sizeof input, "f1=%.6f f2=%.6f", f1, f2);
+  converge_and_probe(tb, adc, {f1, f2}, group, input);
 }
 
 // a tone case: cold start within 2^24 aggregate samples, figure of its own spurs
@@ -183,6 +201,17 @@ TIC_TEST(est_exact_tones, TIC_PERF | TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
     for (int k = 1; k <= 12; k += 2) tones.push_back(k / 32.0);
   tb.set_cycle_limit(tones.size() * (kConvergeWords + 200000));
   for (double f0 : tones) tone_case(tb, f0, "est_exact_tones");
+}
+
+// two tones whose difference, then whose sum, is fs/NUM_CH: the image of one falls on the
+// other at every block, so their product reads as a mismatch of that mode
+TIC_TEST(est_two_tone_on_mode, TIC_PERF) {
+  const double shift = 1.0 / tb.num_ch();
+  // clear of the blind bands at every NUM_CH, and both pairs within 0.02 to 0.40 fs
+  const double f1 = coherent(0.1017, kFftSamples);
+  tb.set_cycle_limit(2 * (kConvergeWords + 400000));
+  two_tone_case(tb, f1, f1 + shift, "est_two_tone_on_mode");
+  two_tone_case(tb, f1, 2.0 * shift - f1, "est_two_tone_on_mode");
 }
 
 // full steps at WIN_LOG2 20, where one window is one epoch: a cold start that settles and
