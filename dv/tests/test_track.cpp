@@ -221,15 +221,16 @@ TIC_TEST(track_offset_ramp, TIC_CFG_DEFAULT) {
          static_cast<long long>(largest), worst);
 }
 
-// cold starts with every sub-ADC offset half an LSB inside the correction range, with random
-// signs and then with channel 0 alone at the positive end. The first update takes the whole
-// offset and the skipped run keeps it, so no run may reach the offset clamp.
+// cold starts with every sub-ADC offset one LSB inside the correction range, with random signs
+// and then with channel 0 alone at the positive end. The first update takes the whole offset
+// and the skipped run keeps it, so no run may reach the offset clamp. A window mean of this
+// noise is off by up to about 0.35 LSB, which sets the margin and the tolerance.
 TIC_TEST(cold_offset_range, TIC_ALL) {
   const int nc = tb.num_ch();
-  const double magnitude = 63.5;
+  const double magnitude = 63.0;
   const double unit = 64.0;
   const double limit_off = TIC_OFF_CLAMP;
-  const double tolerance = 16.0;
+  const double tolerance = 40.0;
   const int runs = 8;
   const char* const patterns[] = {"random signs", "one positive"};
   double worst = 0.0;
@@ -245,7 +246,7 @@ TIC_TEST(cold_offset_range, TIC_ALL) {
       adc.channel(c).offset_lsb = positive ? magnitude : -magnitude;
       target[c] = unit * adc.channel(c).offset_lsb;
     }
-    adc.add_noise_band(0.14, 0.23, 0.15, 200);
+    adc.add_noise_band(0.14, 0.23, 0.25, 200);
     AdcSource src(tb, adc);
     cold_start(tb);
     const unsigned ko = est_read(tb, TIC_REG_STEP) & 0xFu;
@@ -253,8 +254,9 @@ TIC_TEST(cold_offset_range, TIC_ALL) {
     // every run from the cold start, against the models, STICKY_MISC and the recursion
     const uint64_t limit = tb.cycle() + (runs + 8) * tb.window_cycles(12);
     for (int k = 1; k <= runs; ++k) {
-      TIC_REQUIRE(next_result(tb, env, limit), "%s: no loop result for run %d", patterns[pattern],
-                  k);
+      const bool found = next_result(tb, env, limit);
+      TIC_REQUIRE(found, "%s: no loop result for run %d, STATUS 0x%08x", patterns[pattern], k,
+                  est_read(tb, TIC_REG_STATUS));
       char where[48];
       std::snprintf(where, sizeof where, "%s, run %d", patterns[pattern], k);
       check_active(tb, env, where);
