@@ -284,6 +284,14 @@ std::vector<Candidate> candidates(const std::string& set) {
     add("ko4", c);
     return out;
   }
+  if (set == "offset") {
+    // the offset ramp against the fixed step of release 1.0
+    c = base;
+    c.ko = 4;
+    c.ko_ramp = false;
+    add("ko4", c);
+    return out;
+  }
   if (set == "window") {
     c = base;
     c.win_log2 = 16;

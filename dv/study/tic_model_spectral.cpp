@@ -365,13 +365,21 @@ void Loop::verdict(uint64_t time) {
   // offset loop, every window
   Coef next = set_cur_;
   int ko = cfg_.ko;
+  bool skip = false;
   if (cfg_.ko_ramp) {
-    int ramp = 0;
-    while ((uint64_t{2} << ramp) <= windows_) ++ramp;
-    ko = std::min(ko, ramp);
+    // the window after the first update was corrected by the old offsets
+    skip = off_updates_ == 1 && !off_skipped_;
+    if (skip) {
+      off_skipped_ = true;
+    } else {
+      ++off_updates_;
+      int ramp = 0;
+      while ((uint64_t{2} << ramp) <= off_updates_) ++ramp;
+      ko = std::min(ko, ramp);
+    }
   }
   const double per_ch = static_cast<double>(window_words_ * kLanes / nc);
-  for (int c = 0; c < nc; ++c) {
+  for (int c = 0; c < nc && !skip; ++c) {
     const double mean = s1_[c] / per_ch / scale_;
     next.offset[c] = std::clamp(next.offset[c] + std::ldexp(mean, -ko), -kOffClamp, kOffClamp);
   }

@@ -50,7 +50,8 @@ struct Config {
   int kg = 1;
   int ks = 1;
   int ko = 8;
-  // the offset step ramps from 1 to 2^-ko, one halving per doubling of the window count
+  // the offset step ramps from 1 to 2^-ko, one halving per doubling of the update count,
+  // and the window after the first update is skipped
   bool ko_ramp = true;
 };
 
@@ -120,6 +121,8 @@ class Loop {
   uint64_t window_words_ = 0;
   uint64_t verdict_delay_ = 0;
   uint64_t windows_ = 0;
+  uint64_t off_updates_ = 0;
+  bool off_skipped_ = false;
 
   // coefficient sets of the previous, current and next window
   Coef set_prev_;
