@@ -348,10 +348,14 @@ windows. A cold start thus ends with the mean of all its windows, which is
 what keeps the offset lines low when the input holds signal near a multiple of
 ``fs / NUM_CH``. Such signal is indistinguishable from an offset within one
 window, and it averages out only over many. In the double-precision study
-(``make study``, noise fs/16 and fs/64 wide at 0.10 and 0.37 fs, seeds 1 to 3)
-the ramp to KO 8 took the worst offset line from -53.6 to -83.0 dBFS at
-(8, 12, 15) for fs/16 noise and from -44.0 to -69.9 dBFS for fs/64 noise,
-against KO 4 without a ramp. A fixed step of ``2^-8`` alone would need about
+(``make study SET=offset GROUPS=fs16,fs64 BUILDS=2``, noise fs/16 and fs/64
+wide at 0.05 to 0.37 fs, seeds 1 to 3) the ramp to KO 8 takes the worst offset
+line at (8, 12, 15) from -53.6 to -79.9 dBFS for fs/16 noise and from -44.0 to
+-71.0 dBFS for fs/64 noise, against KO 4 without a ramp. At (16, 14, 23) it
+takes fs/16 noise from -38.4 to -49.6 dBFS and fs/64 noise from -77.1 to
+-93.7 dBFS. The worst lines come from the bands at 0.37 fs, which contain
+3 fs/8, where signal and offset cannot be told apart within a window. A fixed
+step of ``2^-8`` alone would need about
 1,000 windows to remove a cold offset.
 
 Gain and skew move once per estimator epoch. The swap of an update restarts
