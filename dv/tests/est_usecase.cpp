@@ -11,8 +11,8 @@ namespace tic {
 LoopCfg spec_loop_cfg(int data_w) {
   LoopCfg c;
   c.ko = 8;
-  c.kg = 4;
-  c.ks = 4;
+  c.kg = 1;
+  c.ks = 1;
   c.kl = 0;
   c.conv_off = conv_off_reset(data_w);
   c.conv_gain = 32768;
