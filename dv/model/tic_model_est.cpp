@@ -579,8 +579,8 @@ SpectralPath::SpectralPath(int num_ch)
   // pass and forming lengths of the engines at NUM_CH 4, 8 and 16, from their unit benches;
   // the first capture after an epoch end keeps at least 140 slots of margin to them
   const int i = num_ch <= 4 ? 0 : (num_ch == 8 ? 1 : 2);
-  const uint64_t pass[3] = {1135, 1955, 1755};
-  const uint64_t form[3] = {4870, 4618, 4114};
+  const uint64_t pass[3] = {1143, 2003, 1851};
+  const uint64_t form[3] = {4944, 4764, 4404};
   pass_slots = pass[i];
   form_slots = form[i];
 }
