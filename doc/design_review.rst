@@ -249,7 +249,7 @@ DR-13 concerns the qualifier and is fixed.
        At NUM_CH 8 and 16 such tones reach the spectral estimator, which sees
        every mode of their images except where they share bins (DR-20).
      - ``qual_sub_block_gating``, ``stats_snapshot``, ``est_exact_tones``
-       (perf, not run)
+       (perf, default build, seed 1: 3 fs/16 at -86.7 dBFS)
    * - DR-15 normaliser from a different w
      - An update normalised with a newer w than its sums were made with.
      - moderate, withdrawn with the whitened estimator
@@ -294,14 +294,15 @@ timeline, and its figures are in :doc:`estimator`.
      - 2^24 samples hold 512 blocks at one per 2,048 clocks, so 128-block
        epochs with a weights-only first epoch give two updates.
      - serious
-     - A 16-block first epoch, cold epochs of 2^EST_COLD_LOG2 blocks with
-       full steps for N_COLD updates, then half steps. Captures sit 512 slots
-       into each 2,048, because at 0 every completion fell before the verdict
-       of the window it followed and every block was dropped at the shortest
-       windows. The study prefers one block per 1,024 slots, which is not
-       built (known issue).
-     - ``make study``, ``est_grid_wide``, ``est_grid_fs16`` (perf, default
-       build, seed 1), ``est_short_window_runs``
+     - A 16-block first epoch, then epochs of 16 blocks (EST_COLD_LOG2 and
+       EST_LOG2 4) with full steps for the first six updates (N_COLD) and
+       half steps after, which gives about 23 updates in 2^24 samples.
+       Captures sit 512 slots into each 2,048, because at 0 every completion
+       fell before the verdict of the window it followed and every block was
+       dropped at the shortest windows. The study prefers one block per 1,024
+       slots, which is not built (known issue).
+     - ``make study``, ``est_grid_*`` (perf, default build, seed 1),
+       ``est_short_window_runs``
    * - DR-19 epoch sums across a swap
      - An epoch of one long window folded the window measured under the old
        set after its own update, and a full step oscillated.
@@ -311,16 +312,21 @@ timeline, and its figures are in :doc:`estimator`.
        blocks in flight, and gain and skew change only at runs that end an
        epoch.
      - ``est_drop_rules``, ``est_counters``, ``make -C dv/unit/est_ctrl test``,
-       ``est_full_step_w20`` (perf, not run)
+       ``est_full_step_w20`` (perf, small build)
    * - DR-20 tones whose images share bins
      - A tone at exactly fs/16 at NUM_CH 8 puts the images of two modes on one
        bin, and separate solves with a full step flip the spur.
      - serious, open
-     - Steps of 1/2 after the cold epochs. The study shows the mode whose
-       shift is twice the tone frequency still misreads the tone's own
-       product, leaving -61.7 dBFS (NUM_CH 8) and -53.7 dBFS (16). A joint
-       solve was not modelled (known issue).
-     - ``make study``, ``est_exact_tones`` (perf, not run)
+     - Neither a joint solve nor a hold. The weights are zero on every bin of
+       a tone's main lobe, so the tone's own product stays out of the sums,
+       and half steps follow the cold epochs. Exact 3 fs/16 and 5 fs/16 meet
+       the target, but exact fs/16 stays at -59.9 dBFS at seed 1, and the
+       bit-exact closed loop gives -31 to -54 dBFS at seeds 2 to 6, because
+       modes 3 and 4 put their images on the same bins (known issue). A hold
+       on coherent mirror bins held ordinary tones in the integer arithmetic
+       and was dropped.
+     - ``est_exact_tones`` (perf, default build, seed 1), ``make -C
+       dv/modelrun``, ``est_hold_one_mode``
    * - DR-21 CONVERGED before gain and skew move
      - The offset loop settled in a few windows while gain and skew had not
        been updated once, so CONVERGED rose with images near -40 dBc.
@@ -328,7 +334,7 @@ timeline, and its figures are in :doc:`estimator`.
      - A count of quiet gain and skew updates over CONV_EPOCHS epochs, and
        CONVERGED only when both counts are met.
      - ``release_irq_converged``, ``make -C dv/unit/loop_epoch test``,
-       ``est_converged_w12`` and ``est_converged_w20`` (perf, not run)
+       ``est_converged_w12`` and ``est_converged_w20`` (perf, small build)
    * - DR-22 estimator drain against the loop run
      - At NUM_CH 4 and WIN_LOG2 12 the last block of an epoch completed about
        3,260 clocks after the window end, against 1,024 for the loop run.
