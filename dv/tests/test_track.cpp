@@ -223,9 +223,12 @@ TIC_TEST(track_offset_ramp, TIC_CFG_DEFAULT) {
 
 // cold starts with every sub-ADC offset one LSB inside the correction range, with random signs
 // and then with channel 0 alone at the positive end. The first update takes the whole offset
-// and the skipped run keeps it, so no run may reach the offset clamp. A window mean of this
-// noise is off by up to about 0.35 LSB, which sets the margin and the tolerance.
-TIC_TEST(cold_offset_range, TIC_ALL) {
+// and the skipped run keeps it, so no run may reach the offset clamp. A window mean of noise
+// clear of every multiple of fs/NUM_CH is off by up to about 0.35 LSB, which sets the margin
+// and the tolerance.
+namespace {
+
+void cold_offset_range_case(Tb& tb, double band_lo, double band_hi) {
   const int nc = tb.num_ch();
   const double magnitude = 63.0;
   const double unit = 64.0;
@@ -246,7 +249,7 @@ TIC_TEST(cold_offset_range, TIC_ALL) {
       adc.channel(c).offset_lsb = positive ? magnitude : -magnitude;
       target[c] = unit * adc.channel(c).offset_lsb;
     }
-    adc.add_noise_band(0.14, 0.23, 0.25, 200);
+    adc.add_noise_band(band_lo, band_hi, 0.25, 200);
     AdcSource src(tb, adc);
     cold_start(tb);
     const unsigned ko = est_read(tb, TIC_REG_STEP) & 0xFu;
@@ -291,8 +294,24 @@ TIC_TEST(cold_offset_range, TIC_ALL) {
     }
     TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", patterns[pattern], env.errors);
   }
-  figure("cold_offset_range num_ch=%d runs=%d offsets_checked=%d recursion_error=%.2f", nc, runs,
-         checked, worst);
+  figure("cold_offset_range num_ch=%d band=%.3f-%.3f runs=%d offsets_checked=%d "
+         "recursion_error=%.2f",
+         nc, band_lo, band_hi, runs, checked, worst);
 }
+
+}  // namespace
+
+// between 3 fs/16 and fs/4, clear of k fs/NUM_CH at every NUM_CH
+TIC_TEST(cold_offset_range, TIC_CFG_DEFAULT | TIC_CFG_SMALL) {
+  cold_offset_range_case(tb, 0.195, 0.245);
+}
+
+// at DATA_W 14 a window mean of this noise scatters by about 1.5 LSB, more than the margin
+TIC_TEST(cold_offset_range_large, TIC_PERF | TIC_CFG_LARGE) {
+  cold_offset_range_case(tb, 0.195, 0.245);
+}
+
+// a band that holds 3 fs/16, which one window cannot tell from an offset at NUM_CH 16
+TIC_TEST(cold_offset_range_on_mode, TIC_PERF) { cold_offset_range_case(tb, 0.14, 0.23); }
 
 }  // namespace tic
