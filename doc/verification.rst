@@ -189,7 +189,8 @@ builds a test is restricted to; the other tests run in all three.
    * - spectral estimator
      - ``est_grid_wide``, ``est_grid_fs16``, ``est_grid_fs64``,
        ``est_grid_fs256``, ``est_grid_tones``, ``est_full_step_w20``,
-       ``est_converged_w12``, ``est_converged_w20`` (perf)
+       ``est_converged_w12``, ``est_converged_w20``, ``est_two_tone_on_mode``,
+       ``cold_offset_range_on_mode`` (perf)
      - all
    * - spectral estimator
      - ``est_exact_tones`` (perf)
@@ -256,7 +257,8 @@ requirements.
    * - loop engine, steps, enables and result swaps
      - ``track_exact``, ``release_loop_leakage``, ``review_enable_during_run``
    * - offset step ramp after reset and after an override, and the skipped run
-     - ``track_offset_ramp``, ``cold_offset_range``
+     - ``track_offset_ramp``, ``cold_offset_range`` (default, smallest),
+       ``cold_offset_range_large`` (perf, largest)
    * - leakage, and gain and skew held at a zero mean
      - ``release_loop_leakage``, ``release_clamp_sticky``,
        ``review_override_mean_shift``

@@ -37,7 +37,9 @@ windows, gain and skew from the cross-spectrum of short FFT blocks.
   calibrates. Tones on their own images are also caught in sub-blocks of
   8 word slots ahead of the statistics, so a pulsed tone at k fs/NUM_CH is
   masked too, and the qualifier takes its thresholds once per block.
-- Offset loop on every eligible window. Gain and skew from a spectral
+- Offset loop on every eligible window, whose step ramps from 1 down to
+  2^-KO (KO 8 at reset) after a cold start, so that it ends on the mean of
+  every window since. Gain and skew from a spectral
   estimator: blocks of 512 output samples are windowed and transformed
   (256-point complex FFT with block scaling and a split stage), the
   cross-spectrum of every spatial mode is summed with weights that favour bins
@@ -104,12 +106,34 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 1,142, 2,002, 1,850 | 2,040 | `make -C dv/unit/est_xspec test` |
 | cycles: weight forming, NUM_CH 4, 8, 16 | 4,943, 4,763, 4,403 | 6,000 | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 200, 448, 1,136 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
-| cold start on noise, default build, seed 1, over 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -74.6, -59.1, -74.2, -79.0 dBFS | -72 dBFS | `make -C dv run CFG=default PERF=1 TEST=est_grid_wide` |
-| the same, noise fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -86.2, -73.9, -88.6, -87.9, -51.1 dBFS | -72 dBFS | `make -C dv run CFG=default PERF=1 TEST=est_grid_fs16` |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 2 min 30 s, the others under 30 s | all pass | `make formal` |
 | RTL line and branch coverage, three CI builds | 99.1% and 98.2% | 90% | `make coverage` |
 | cover points of the test plan | 57 of 57 hit | all | `make coverage` |
-| planted faults (deliberate test bugs on copies) | 48 killed, 1 proven equivalent, 2 waived of 51 | all killed or proven equivalent, at most 2 waived | `make mutants` |
+| planted faults (deliberate test bugs on copies) | 51 killed, 1 proven equivalent, 2 waived of 54 | all killed or proven equivalent, at most 2 waived | `make mutants` |
+
+### Use case 2 on the RTL
+
+Cold starts with random mismatches over the full offset and gain range and
+±0.5% skew, seed 1, within 2^24 aggregate samples, target -72 dBFS. A noise
+entry gives the worst probe at its band's centre and edges, a tone entry its
+own spurs. Each row is one perf test, run as
+`make -C dv run CFG=<build> PERF=1 TEST=<test>`.
+
+| Test | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
+|---|---|---|---|
+| `est_grid_wide`: 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -74.8, -81.9, -85.2, -88.1 | **-63.7**, -79.1, **-72.0**, **-63.0** | -78.0, -87.6, -82.6, -86.1 |
+| `est_grid_fs16`: fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -89.8, -80.5, -92.0, -87.5, **-67.2** | -82.2, -75.5, -77.3, -78.4, **-66.2** | -77.5, -82.7, -91.2, -84.5, -79.1 |
+| `est_grid_fs64`: the same centres | -87.5, -93.2, -89.0, -91.5, **-38.0** | -83.0, -80.6, -83.7, -83.5, **-39.1** | -97.0, -95.2, -96.3, -94.2, **-42.3** |
+| `est_grid_fs256`: the same centres | -90.4, -89.7, -90.7, -88.6, -78.8 | -79.6, -81.0, -85.1, -81.0, -80.5 | -96.8, -95.9, -92.8, -91.3, -73.5 |
+| `est_grid_tones`: four tones drawn over the band | -94.0 to -96.7 | -84.2 to -89.5 | -93.5, **-68.9**, **-63.7**, -96.1 |
+| `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | **-59.9**, -86.7, -85.2 | not applicable | **-64.4**, **-65.5**, **-67.8**, -83.1, -83.7, -86.1 |
+| `converge_noise_cold`, worst probe over the band | -78.1 | **-69.0** | -84.1 |
+| `converge_pulsed` | -92.4 | -87.9 | **-31.2** |
+| `drift` (use case 3, target -66), worst over the ramp | -69.4 | -69.6 | -69.0 |
+
+The default column was measured before the model took the pass and forming
+lengths of MASK 2, on the same RTL, with the RTL equal to the model in every
+case. Seeds 2 and 3 of the grid were not run on the RTL.
 
 `make study` runs the estimator in double precision on the block's timeline
 over the use case 2 grid at the three CI builds and three seeds;
@@ -117,34 +141,53 @@ doc/estimator.rst gives its figures and the values it chose.
 
 ## Known issues
 
-- Use case 2 is not met on every noise input. The two misses above are offset
-  lines at a multiple of fs/8, not gain or skew images. The converter model's
-  noise is a sum of sinusoids, and the one nearest to k fs/8 turns by 0.5 to
-  1.5 rad per window, so the offset loop (KO 4, WIN_LOG2 12) follows part of
-  it. With more sinusoids, closer to real noise, two of four seeds still
-  missed in the bit-exact model. Noise that covers k fs/NUM_CH can miss the
-  target through the offset loop alone.
-- The estimator is built with one block per 2,048 word slots, MASK 3 and
-  EST_LOG2 7. `make study` chose one block per 1,024 slots, MASK 2 and
-  EST_LOG2 5, and even with those its double-precision loop misses on noise
-  over the whole band at (8, 12, 15) (-71.1 to -78.4 dBFS over three seeds),
-  on drift with noise (-63.3 dBFS against -66 for use case 3), and on wide
-  bands at (4, 10, 7) (-56 to -59 dBFS, limited by the 7-tap
-  differentiator's ripple). EST_LOG2 7 was about 12 dB worse on drift in the
-  study.
-- Tones whose images share bins (exact fs/16 at NUM_CH 8, odd multiples of
-  fs/32 at 16) do not converge: the study leaves -61.7 and -53.7 dBFS, and no
-  joint solve of the modes that share bins is built (DR-20).
-- Not run on the spectral estimator: the perf tests `est_grid_fs64`,
-  `est_grid_fs256`, `est_grid_tones`, `est_exact_tones`,
-  `est_full_step_w20`, `est_converged_w12` and `est_converged_w20`, the small
-  and large builds and seeds 2 and 3 of the grid, every older perf test
-  (converge, drift, hold and review runs, among them use case 3 and 4 and
-  the clipping corner of DR-16), `make sweep`, `make formal-full`,
-  `make synth`, `make pnr` and `make gates`. Their release 1.0 figures
-  describe the former estimator and are not repeated here.
-  `converge_noise_cold_sched` still writes a STEP schedule meant for
-  per-window steps.
+- Use case 2 is missed on the inputs in bold above. Each was measured once,
+  at seed 1, and the perf tests that check them fail:
+  - Noise bands at 0.37 fs contain 3 fs/8. At fs/64 wide the estimator ends
+    only its first epoch, so gain and skew never update in 2^24 samples
+    (-38.0 to -42.3 dBFS at every build). The cause was not traced. At fs/16
+    wide the default build leaves the offset line at 3 fs/8 at -67.2 dBFS,
+    because signal there cannot be told from an offset, even with the offset
+    ramp to KO 8. The small build reaches -66.2 dBFS on that band.
+  - At (4, 10, 7) the 7-tap differentiator's ripple limits skew to the
+    frequencies where the loop converged (-63 to -72 dBFS on wide bands,
+    -69.0 for `converge_noise_cold`), as the study also found.
+  - Tones whose images share bins (exact fs/16 at NUM_CH 8, fs/32, 3 fs/32 and
+    5 fs/32 at NUM_CH 16) stay at -59.9 to -67.8 dBFS: neither a joint solve
+    nor a hold of the modes that share bins is built (DR-20). The bit-exact
+    closed loop (`make -C dv/modelrun`) gives -31 to -54 dBFS for exact fs/16
+    at seeds 2 to 6. A hold on coherent mirror bins was specified and built,
+    held ordinary tones in the integer arithmetic, and was removed.
+  - At (16, 14, 23) two of four drawn tones (0.0571 and 0.2451 fs) reach only
+    -68.9 and -63.7 dBFS, and `converge_pulsed` leaves -31.2 dBFS. Neither
+    was investigated.
+- The study's choice of one block per 1,024 word slots is not built, because
+  it needs twice the transform and cross-spectral rate. The block has its
+  choice at 2,048 slots (MASK 2, EST_LOG2 and EST_COLD_LOG2 4, N_COLD 6),
+  with which the study still misses on the whole band at (8, 12, 15) (-72.0
+  dBFS) and on drift with noise (-60.5 against -66).
+- Two tones whose difference or sum is fs/NUM_CH bias gain and skew, and no
+  blind test catches them: `est_two_tone_on_mode` leaves -47.0 (difference)
+  and -34.1 dBFS (sum) at the default build, -50.9 and -25.4 at the small
+  and -51.8 and -44.9 at the large build.
+- `hold_all` fails at the small build on fs/16, which it expects to be blind,
+  but at NUM_CH 4 fs/16 does not alias onto its own images, so the qualifier
+  passes it. The test's list of blind tones was written for NUM_CH 8.
+- The offset ramp's first update takes the mean of one window. At DATA_W 14
+  with noise at a quarter of full scale that mean scatters by about 1.5 LSB,
+  so a start offset within 1.5 LSB of the range edge can touch the clamp and
+  set STICKY_MISC.CLAMP_OFF (`cold_offset_range_large`, perf). With signal
+  at a multiple of fs/NUM_CH the first update can be far off
+  (`cold_offset_range_on_mode`, perf).
+- The model takes the lengths of the cross-spectral pass and of weight
+  forming from the unit benches, so a change of either needs the model's two
+  tables changed with it. A change of MASK did that once, and the large build
+  disagreed with the model until the tables followed.
+- Not run since the spectral estimator: seeds 2 and 3 of the grid on the RTL,
+  the older perf tests beyond those in the table (converge, hold, review and
+  window rewrite runs, the clipping corner of DR-16), `make sweep` and
+  `make formal-full`. `converge_noise_cold_sched` still writes a STEP schedule
+  meant for per-window steps.
 - `tic_est_xspec` keeps its two spectrum buffers and its weights in
   flip-flops (each bank is at most 4,096 bits). A synthesis of the unit alone
   (the flow's Yosys step, not `make synth`) gave 154,626 cells at NUM_CH 8 and
@@ -163,9 +206,6 @@ doc/estimator.rst gives its figures and the values it chose.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
-- A multitone whose sum or difference frequencies fall on k fs/NUM_CH biases
-  gain and skew, and no blind test catches it. This was not measured on the
-  spectral estimator.
 - The uncut swap proof has finished in 2 to 4 minutes in four runs and had
   not finished after 12 minutes in another, so CI relies on `swap_window`
   with `spacing` and the uncut proof runs under `make formal-full`.
