@@ -144,6 +144,9 @@ GATE_BUILD := build/gate
 GATE_NETLIST := $(SYN_BUILD)/8-12-15/results/asap7/tic_top/8-12-15/1_2_yosys.v
 STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
+# the platform's own RAM models OR the write data into the stored word
+GATE_MACROS := dv/gate/fakeram7_64x256.v dv/gate/fakeram7_128x64.v dv/gate/fakeram7_256x32.v
+
 gates: synth-set-8-12-15
 	$(MAKE) gates-rtl
 	$(MAKE) gates-sim
@@ -156,7 +159,7 @@ $(GATE_BUILD)/vectors.txt: dv/gate/gen_vectors.cpp dv/model/tic_model_dp.cpp dv/
 
 # the same vectors through the RTL first, a quick check of the vectors themselves
 gates-rtl: $(GATE_BUILD)/vectors.txt
-	verilator --binary --timing -j 4 -Wno-fatal -Wno-lint -Wno-style --top-module tb_gate \
+	verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --top-module tb_gate \
 	  --Mdir $(GATE_BUILD)/rtl -o rtl_sim -f rtl/tic.f dv/gate/tb_gate.v
 	cd $(GATE_BUILD) && rtl/rtl_sim | tee rtl.log
 	! grep -q '^FAIL' $(GATE_BUILD)/rtl.log
@@ -164,7 +167,7 @@ gates-rtl: $(GATE_BUILD)/vectors.txt
 
 # the simulation alone, on a netlist already synthesized
 gates-sim: $(GATE_BUILD)/vectors.txt
-	iverilog -g2012 -o $(GATE_BUILD)/sim dv/gate/tb_gate.v $(GATE_NETLIST) \
+	iverilog -g2012 -o $(GATE_BUILD)/sim dv/gate/tb_gate.v $(GATE_NETLIST) $(GATE_MACROS) \
 	  $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
 	cd $(GATE_BUILD) && vvp -n sim | tee sim.log
 	! grep -q '^FAIL' $(GATE_BUILD)/sim.log

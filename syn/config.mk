@@ -22,8 +22,15 @@ export SYNTH_ARGS = -noabc -noshare
 export SYNTH_HIERARCHICAL = 0
 export SYNTH_KEEP_MODULES = tic_coef$$tic_top.u_coef tic_ingest$$tic_top.u_ingest \
   tic_diff$$tic_top.u_diff tic_stats$$tic_top.u_stats tic_qual$$tic_top.u_qual \
-  tic_qual_sub$$tic_top.u_qual.u_sub tic_loop$$tic_top.u_loop tic_regs$$tic_top.u_regs
+  tic_qual_sub$$tic_top.u_qual.u_sub tic_loop$$tic_top.u_loop tic_regs$$tic_top.u_regs \
+  tic_est_ctrl$$tic_top.u_stats.u_est_ctrl tic_est_fft$$tic_top.u_stats.u_est_fft \
+  tic_est_xspec$$tic_top.u_stats.u_est_xspec tic_est_weight$$tic_top.u_stats.u_est_weight
 export ADDER_MAP_FILE :=
+
+# The FFT's window table (512 x 15) and twiddle tables (256 x 17) are constant
+# ROMs mapped to logic, and they pass the flow's RAM size check only with this
+# limit.
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 # RAM macros of the spectral estimator
 TIC_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram7_256x32

@@ -20,14 +20,20 @@ lib_files=$(make -s --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG=
 {
   echo "cells per module"
   awk '/^=== .* ===$/ { module = $2 }
-       / cells$/ && module != "" { printf "%-40s %8d\n", module, $1; module = "" }' \
-    "$reports/synth_stat.txt"
-  grep -A3 "=== design hierarchy ===" "$reports/synth_stat.txt" | tail -n +2 || true
+       / cells$/ && module != "" {
+         printf "%-45s %8d\n", module == "design" ? "total" : module, $1; module = ""
+       }' "$reports/synth_stat.txt"
+  echo
+  echo "RAM macros"
+  sed -n '/=== design hierarchy ===/,$p' "$reports/synth_stat.txt" |
+    awk '$NF ~ /^fakeram/ { printf "%-45s %8d\n", $NF, $1 }'
   echo
 } >"$out"
 
 units="tic_coef:u_coef tic_ingest:u_ingest tic_diff:u_diff tic_stats:u_stats"
 units+=" tic_qual:u_qual tic_loop:u_loop tic_regs:u_regs"
+units+=" tic_est_ctrl:u_stats/u_est_ctrl tic_est_fft:u_stats/u_est_fft"
+units+=" tic_est_xspec:u_stats/u_est_xspec tic_est_weight:u_stats/u_est_weight"
 TIC_LIB_FILES=$lib_files TIC_NETLIST=$results/1_2_yosys.v TIC_TOP=$top \
   TIC_SDC=$results/1_synth.sdc TIC_UNITS=$units \
   sta -no_init -no_splash -exit syn/sta.tcl 2>&1 | grep -v -E '^Warning 1212|STA-1111' >>"$out"

@@ -115,6 +115,47 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 over the use case 2 grid at the three CI builds and three seeds;
 doc/estimator.rst gives its figures and the values it chose.
 
+## Synthesis
+
+`make synth` runs the flow's Yosys synthesis of the whole block at the default
+build (8, 12, 15) and the largest (16, 14, 23), and `syn/report.sh` prints
+the cells of each module and the worst setup slack that OpenSTA finds at the
+WC corner, with an ideal clock at 3.0 ns. The units and the four estimator
+modules inside `tic_stats` are kept by name, so each cell count is the
+module's own, without the modules below it. A RAM macro counts as one cell.
+The slack of a unit is the worst over the register and macro inputs inside
+it, so the `tic_stats` figure includes its estimator modules.
+
+| Module | Cells (8, 12, 15) | Cells (16, 14, 23) | Setup slack (8, 12, 15) | Setup slack (16, 14, 23) |
+|---|---|---|---|---|
+| `tic_ingest` | 36,689 | 45,922 | +1,410.3 ps | +1,322.3 ps |
+| `tic_diff` | 82,357 | 109,031 | +1,492.3 ps | +1,417.3 ps |
+| `tic_stats` | 77,060 | 103,844 | +1,037.6 ps | +1,286.3 ps |
+| `tic_est_ctrl` (in `tic_stats`) | 66,817 | 125,520 | +1,037.6 ps | +1,454.2 ps |
+| `tic_est_fft` (in `tic_stats`) | 22,150 | 22,041 | +1,408.9 ps | +1,401.3 ps |
+| `tic_est_xspec` (in `tic_stats`) | 154,274 | 191,586 | +1,427.1 ps | +1,286.3 ps |
+| `tic_est_weight` (in `tic_stats`) | 4,071 | 3,901 | +2,165.3 ps | +2,116.7 ps |
+| `tic_qual` | 18,682 | 20,562 | +1,399.6 ps | +1,284.7 ps |
+| `tic_qual_sub` (in `tic_qual`) | 13,240 | 17,881 |  |  |
+| `tic_loop` | 49,763 | 65,578 | +1,082.5 ps | +1,244.4 ps |
+| `tic_coef` | 8,419 | 15,844 | +1,791.0 ps | +1,726.5 ps |
+| `tic_regs` | 8,113 | 14,578 | +1,061.4 ps | +1,091.2 ps |
+| `tic_top` | 21 | 21 |  |  |
+| whole block | 541,656 | 736,309 |  |  |
+| inputs to outputs | | | +202.2 ps | +218.0 ps |
+
+Both builds have the same five macros: two `fakeram7_128x64` and one
+`fakeram7_64x256` in `tic_est_fft`, and two `fakeram7_256x32` in
+`tic_est_weight`. Every slack is positive. The worst paths of `tic_coef` and
+`tic_regs` start at the APB inputs, and their register-to-register slack is
++2,485.7 and +2,101.9 ps at the default build and +2,494.0 and +2,135.3 ps
+at the largest. At the default build the worst register-to-register path runs
+from the solve counter of `tic_loop` through a chain of 25 fanout buffers to
+the read port of the epoch sums in `tic_est_ctrl`. The worst input-to-output
+path is `i_paddr` to `o_pslverr` in both builds. The spectral estimator holds
+247,312 of the 541,656 cells at the default build, and `tic_est_xspec`, whose
+spectrum buffers and weights are flip-flops, alone holds 154,274.
+
 ## Known issues
 
 - Use case 2 is not met on every noise input. The two misses above are offset
