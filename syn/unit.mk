@@ -16,6 +16,8 @@ TIC_PARAMS_tic_stats = NUM_CH $(TIC_NUM_CH)
 TIC_PARAMS_tic_qual = NUM_CH $(TIC_NUM_CH)
 TIC_PARAMS_tic_loop = NUM_CH $(TIC_NUM_CH)
 TIC_PARAMS_tic_regs = NUM_CH $(TIC_NUM_CH) DATA_W $(TIC_DATA_W) DIFF_TAPS $(TIC_DIFF_TAPS)
+TIC_PARAMS_tic_est_fft :=
+TIC_PARAMS_tic_est_weight = NUM_CH $(TIC_NUM_CH)
 export VERILOG_TOP_PARAMS = $(TIC_PARAMS_$(SYN_UNIT))
 
 export SYNTH_HIERARCHICAL = 0
@@ -27,3 +29,10 @@ ifeq ($(SYN_UNIT),tic_regs)
   export CORE_UTILIZATION = 20
 endif
 export PLACE_DENSITY = 0.6
+
+# RAM macro units
+ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft tic_est_weight),)
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+  export MACRO_ROWS_HALO_X = 2
+  export MACRO_ROWS_HALO_Y = 2
+endif
