@@ -30,6 +30,12 @@ ifeq ($(SYN_UNIT),tic_regs)
 endif
 export PLACE_DENSITY = 0.6
 
+# the window table of tic_est_fft (512 x 15 bits) is a constant, but the flow
+# counts it as a memory and stops above 4,096 bits
+ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft),)
+  export SYNTH_MEMORY_MAX_BITS = 8192
+endif
+
 # RAM macro units
 ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft tic_est_weight),)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
