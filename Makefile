@@ -154,7 +154,7 @@ GATE_NETLIST := $(SYN_BUILD)/8-12-15/results/asap7/tic_top/8-12-15/1_2_yosys.v
 STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 # the platform's own RAM models OR the write data into the stored word
-GATE_MACROS := dv/gate/fakeram7_64x256.v dv/gate/fakeram7_128x64.v dv/gate/fakeram7_256x32.v
+GATE_MACROS := dv/gate/fakeram7_models.v
 
 gates: synth-set-8-12-15
 	$(MAKE) gates-rtl

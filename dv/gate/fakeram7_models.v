@@ -1,16 +1,18 @@
 `timescale 1ns / 1ps
 
-module fakeram7_256x32 (
+module gate_ram #(
+    parameter integer ADDR_W = 7,
+    parameter integer WIDTH  = 64
+) (
     input clk,
     input ce_in,
     input we_in,
-    input [7:0] addr_in,
-    input [31:0] wd_in,
-    output reg [31:0] rd_out
+    input [ADDR_W-1:0] addr_in,
+    input [WIDTH-1:0] wd_in,
+    output reg [WIDTH-1:0] rd_out
 );
 
-  localparam integer DEPTH = 256;
-  localparam integer WIDTH = 32;
+  localparam integer DEPTH = 1 << ADDR_W;
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   integer row;
@@ -39,4 +41,37 @@ module fakeram7_256x32 (
     end
   end
 
+endmodule
+
+module fakeram7_64x256 (
+    input clk,
+    input ce_in,
+    input we_in,
+    input [5:0] addr_in,
+    input [255:0] wd_in,
+    output [255:0] rd_out
+);
+  gate_ram #(.ADDR_W(6), .WIDTH(256)) u_ram (.*);
+endmodule
+
+module fakeram7_128x64 (
+    input clk,
+    input ce_in,
+    input we_in,
+    input [6:0] addr_in,
+    input [63:0] wd_in,
+    output [63:0] rd_out
+);
+  gate_ram #(.ADDR_W(7), .WIDTH(64)) u_ram (.*);
+endmodule
+
+module fakeram7_256x32 (
+    input clk,
+    input ce_in,
+    input we_in,
+    input [7:0] addr_in,
+    input [31:0] wd_in,
+    output [31:0] rd_out
+);
+  gate_ram #(.ADDR_W(8), .WIDTH(32)) u_ram (.*);
 endmodule
