@@ -1,6 +1,8 @@
 #include <cmath>
 #include <cstdio>
+#include <numeric>
 #include <string>
+#include <vector>
 
 #include "est_env.h"
 #include "est_usecase.h"
@@ -19,10 +21,13 @@ constexpr int kBlindWindows = 6;
 constexpr uint64_t kPulsePeriod = 128;
 constexpr uint64_t kPulseOn = 24;
 
+enum Kind { kTone, kSilence, kOvrBursts, kOvrChannel, kPulsed };
+
 struct Blind {
-  const char* name;
-  double freq;  // negative for the classes below
-  int kind;     // 0 tone, 1 silence, 2 overrange bursts, 3 overrange on one sub-ADC, 4 pulsed tone
+  std::string name;
+  double freq;
+  Kind kind;
+  bool judged_blind;  // no window under it is eligible
 };
 
 // one blind class: converged tone, blind input from 95% of a window to 5% of a
@@ -35,20 +40,22 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
 
   to_fraction(tb, env, 0.95);
   adc.clear_signal();
-  if (b.kind == 0) adc.add_tone(b.freq, tone_amplitude(tb.data_w()), 0.0);
-  if (b.kind == 2) {
+  if (b.kind == kTone) adc.add_tone(b.freq, tone_amplitude(tb.data_w()), 0.0);
+  if (b.kind == kOvrBursts) {
     adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
-    src.override_word = [](uint64_t cycle, Word& w) {
-      if (cycle % 400 < 40) w.ovr = 0xFFFF;
+    // bursts closer together than three blocks, so no block passes with both neighbours
+    const uint64_t period = 50 * static_cast<uint64_t>(nc);
+    src.override_word = [period](uint64_t cycle, Word& w) {
+      if (cycle % period < period / 10) w.ovr = 0xFFFF;
       return true;
     };
   }
-  if (b.kind == 3) {
+  if (b.kind == kOvrChannel) {
     adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
     adc.channel(nc - 1).force_ovr = true;
     adc.commit();
   }
-  if (b.kind == 4) {
+  if (b.kind == kPulsed) {
     for (int c = 0; c < nc; ++c) burst.channel(c) = adc.channel(c);
     burst.add_tone(b.freq, tone_amplitude(tb.data_w()), 0.0);
     src.override_word = [&burst](uint64_t cycle, Word& w) {
@@ -89,19 +96,22 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
   for (int w = 0; w < 3; ++w) to_fraction(tb, env, 0.0);
   tb.step(64);
   const Moves m = largest_move(env, before, from, nc);
-  check_active(tb, env, b.name);
+  check_active(tb, env, b.name.c_str());
   figure("hold %s num_ch=%d freq=%.6f judged=%d overrange=%d eligible=%d move_off=%lld "
          "move_gain=%lld move_skew=%lld",
-         b.name, nc, b.freq, judged - 1, ovr, eligible, static_cast<long long>(m.off),
+         b.name.c_str(), nc, b.freq, judged - 1, ovr, eligible, static_cast<long long>(m.off),
          static_cast<long long>(m.gain), static_cast<long long>(m.skew));
+  TIC_CHECK(judged >= kBlindWindows - 1, "%s: %d blind windows judged", b.name.c_str(),
+            judged - 1);
   // the pulsed tone is gated out word by word, and the silence left may still be judged
-  TIC_CHECK(judged >= kBlindWindows - 1 && (eligible == 0 || b.kind == 4),
-            "%s: %d of %d blind windows eligible", b.name, eligible, judged - 1);
-  if (b.kind == 2 || b.kind == 3)
-    TIC_CHECK(ovr == judged - 1, "%s: overrange in %d of %d blind windows", b.name, ovr,
+  if (b.judged_blind && b.kind != kPulsed)
+    TIC_CHECK(eligible == 0, "%s: %d of %d blind windows eligible", b.name.c_str(), eligible,
+              judged - 1);
+  if (b.kind == kOvrBursts || b.kind == kOvrChannel)
+    TIC_CHECK(ovr == judged - 1, "%s: overrange in %d of %d blind windows", b.name.c_str(), ovr,
               judged - 1);
   TIC_CHECK(m.off <= kHoldOff && m.gain <= kHoldGain && m.skew <= kHoldSkew,
-            "%s: moves off %lld gain %lld skew %lld, limits %lld %lld %lld", b.name,
+            "%s: moves off %lld gain %lld skew %lld, limits %lld %lld %lld", b.name.c_str(),
             static_cast<long long>(m.off), static_cast<long long>(m.gain),
             static_cast<long long>(m.skew), static_cast<long long>(kHoldOff),
             static_cast<long long>(kHoldGain), static_cast<long long>(kHoldSkew));
@@ -115,14 +125,14 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
     s = spur_now(tb, f0, std::string("hold_") + b.name);
     waited += chunk;
   }
-  figure("hold %s recovery_spur_dbfs=%.2f after_words=%llu", b.name, s.worst_dbfs,
+  figure("hold %s recovery_spur_dbfs=%.2f after_words=%llu", b.name.c_str(), s.worst_dbfs,
          static_cast<unsigned long long>(waited));
   TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "%s: spur %.2f dBFS after normal input returned",
-            b.name, s.worst_dbfs);
+            b.name.c_str(), s.worst_dbfs);
 }
 
-void hold(Tb& tb, const Blind* cases, int count, uint64_t warmup) {
-  tb.set_cycle_limit(warmup + static_cast<uint64_t>(count) * (kConvergeWords + 100000));
+void hold(Tb& tb, const std::vector<Blind>& cases, uint64_t warmup) {
+  tb.set_cycle_limit(warmup + cases.size() * (kConvergeWords + 100000));
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
   const double f0 = random_mismatch_tone(tb, adc);
@@ -132,49 +142,64 @@ void hold(Tb& tb, const Blind* cases, int count, uint64_t warmup) {
   const SpurResult s = spur_now(tb, f0, "hold_warmup");
   TIC_REQUIRE(s.ok && s.worst_dbfs < kSpurTarget, "not converged before the blind input: %.2f dBFS",
               s.worst_dbfs);
-  for (int i = 0; i < count; ++i) blind_case(tb, env, adc, src, cases[i], f0);
+  for (const Blind& b : cases) blind_case(tb, env, adc, src, b, f0);
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 
-const Blind kAllBlind[] = {
-    {"dc", 0.0, 0},
-    {"fs8", 0.125, 0},
-    {"fs4", 0.25, 0},
-    {"3fs8", 0.375, 0},
-    {"fs2", 0.5, 0},
-    {"fs16", 0.0625, 0},
-    {"3fs16", 0.1875, 0},
-    {"5fs16", 0.3125, 0},
-    {"7fs16", 0.4375, 0},
-    {"1e-4fs", 1e-4, 0},
-    {"0.4999fs", 0.4999, 0},
-    {"0.47fs", 0.47, 0},
-    {"silence", -1.0, 1},
-    {"ovr_bursts", -1.0, 2},
-    {"ovr_one_channel", -1.0, 3},
-    {"fs8_pulsed", 0.125, 4},
-    {"3fs8_pulsed", 0.375, 4},
-    {"fs16_pulsed", 0.0625, 4},
-};
+std::string tone_name(int num, int den) {
+  if (num == 0) return "dc";
+  const int g = std::gcd(num, den);
+  num /= g;
+  den /= g;
+  return (num == 1 ? std::string() : std::to_string(num)) + "fs" + std::to_string(den);
+}
+
+std::vector<Blind> all_blind(int num_ch) {
+  std::vector<Blind> list;
+
+  // dc-class tones
+  for (int k = 0; 2 * k <= num_ch; ++k)
+    list.push_back({tone_name(k, num_ch), static_cast<double>(k) / num_ch, kTone, true});
+
+  // alternating tones, qualified out at NUM_CH 4 and left to the estimator's hold above it
+  for (int k = 1; k < num_ch; k += 2)
+    list.push_back({tone_name(k, 2 * num_ch), k / (2.0 * num_ch), kTone, num_ch == 4});
+
+  // near dc and fs/2
+  list.push_back({"1e-4fs", 1e-4, kTone, true});
+  list.push_back({"0.4999fs", 0.4999, kTone, true});
+  list.push_back({"0.47fs", 0.47, kTone, true});
+
+  // no signal, clipping
+  list.push_back({"silence", -1.0, kSilence, true});
+  list.push_back({"ovr_bursts", -1.0, kOvrBursts, true});
+  list.push_back({"ovr_one_channel", -1.0, kOvrChannel, true});
+
+  // pulsed tones
+  for (int k = 1; 2 * k < num_ch; k += 2)
+    list.push_back(
+        {tone_name(k, num_ch) + "_pulsed", static_cast<double>(k) / num_ch, kPulsed, true});
+  list.push_back({tone_name(1, 2 * num_ch) + "_pulsed", 0.5 / num_ch, kPulsed, num_ch == 4});
+  return list;
+}
 
 }  // namespace
 
 // use case 4, short: exactly 3 fs/8 after a shortened warm-up
 TIC_TEST(hold_short, TIC_CFG_DEFAULT) {
-  const Blind one[] = {{"3fs8", 0.375, 0}};
   // gain and skew settle over estimator epochs, so the warm-up is the whole budget
-  hold(tb, one, 1, kConvergeWords);
+  hold(tb, {{"3fs8", 0.375, kTone, true}}, kConvergeWords);
 }
 
 // use case 4, a tone at k fs / 8 that the block tests pass on its duty alone
 TIC_TEST(hold_pulsed_tone, TIC_PERF | TIC_CFG_DEFAULT | TIC_CFG_LARGE | TIC_CFG_CUSTOM) {
-  const Blind pulsed[] = {{"fs8_pulsed", 0.125, 4}, {"3fs8_pulsed", 0.375, 4}};
-  hold(tb, pulsed, 2, kConvergeWords);
+  hold(tb, {{"fs8_pulsed", 0.125, kPulsed, true}, {"3fs8_pulsed", 0.375, kPulsed, true}},
+       kConvergeWords);
 }
 
 // use case 4, every blind class
 TIC_TEST(hold_all, TIC_PERF) {
-  hold(tb, kAllBlind, static_cast<int>(sizeof kAllBlind / sizeof kAllBlind[0]), kConvergeWords);
+  hold(tb, all_blind(tb.num_ch()), kConvergeWords);
 }
 
 }  // namespace tic
