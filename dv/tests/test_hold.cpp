@@ -91,9 +91,17 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
   adc.channel(nc - 1).force_ovr = false;
   adc.clear_signal();
   adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.3);
+  const uint64_t normal = tb.cycle();
+  const size_t epochs = env.epoch_ends.size();
 
   // results of the last blind windows are swapped in up to two windows later
   for (int w = 0; w < 3; ++w) to_fraction(tb, env, 0.0);
+
+  // eligible blind windows reach gain and skew only at the next epoch end, so wait for its swap
+  while (env.epoch_ends.size() == epochs && tb.cycle() - normal < kConvergeWords / 4) tb.step(64);
+  TIC_CHECK(env.epoch_ends.size() > epochs, "%s: no estimator epoch ended after the blind input",
+            b.name.c_str());
+  for (int w = 0; w < 2; ++w) to_fraction(tb, env, 0.0);
   tb.step(64);
   const Moves m = largest_move(env, before, from, nc);
   check_active(tb, env, b.name.c_str());
@@ -118,7 +126,7 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
 
   // spur target again within 2^24 samples of normal input
   SpurResult s = spur_now(tb, f0, std::string("hold_") + b.name);
-  uint64_t waited = 3 * env.head.length() + kFftWords;
+  uint64_t waited = tb.cycle() - normal;
   while (s.ok && s.worst_dbfs >= kSpurTarget && waited + kFftWords <= kConvergeWords) {
     const uint64_t chunk = kConvergeWords / 8;
     run_words(tb, chunk - kFftWords);
