@@ -101,25 +101,29 @@ void noise_cold(Tb& tb, const char* name, bool schedule) {
   if (schedule) {
     const uint64_t window_words = (uint64_t{1} << 12) * tb.num_ch() / kLanes;
     const struct {
-      uint64_t window;
+      uint32_t epoch;
       unsigned step;
-    } steps[] = {{96, 6}, {224, 8}};
+    } steps[] = {{12, 2}, {18, 3}};
     LoopCfg cfg = spec_loop_cfg(tb.data_w());
     for (const auto& s : steps) {
-      run_words(tb, s.window * window_words - (tb.cycle() - start));
-      cfg.ko = s.step;
+      while (est_read(tb, TIC_REG_EST_EPOCH) < s.epoch &&
+             tb.cycle() - start + window_words < kConvergeWords)
+        run_words(tb, window_words);
       cfg.kg = s.step;
       cfg.ks = s.step;
       write_loop_cfg(tb, cfg);
+      figure("%s step=%u from_epoch=%u at_words=%llu", name, s.step,
+             est_read(tb, TIC_REG_EST_EPOCH),
+             static_cast<unsigned long long>(tb.cycle() - start));
     }
   }
   run_words(tb, kConvergeWords - (tb.cycle() - start));
   check_active(tb, env, name);
   TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", name, env.errors);
-  figure("%s num_ch=%d data_w=%d converged_window=%lld", name, tb.num_ch(), tb.data_w(),
-         static_cast<long long>(first_converged(env)));
-  // self-noise of the skew estimate on broadband noise keeps the scheduled run above the target
-  probe_band(tb, adc, name, !schedule);
+  figure("%s num_ch=%d data_w=%d converged_window=%lld epochs=%u", name, tb.num_ch(),
+         tb.data_w(), static_cast<long long>(first_converged(env)),
+         est_read(tb, TIC_REG_EST_EPOCH));
+  probe_band(tb, adc, name, true);
 }
 
 }  // namespace
