@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <numeric>
@@ -128,10 +129,9 @@ void blind_case(Tb& tb, EstEnv& env, AdcModel& adc, AdcSource& src, const Blind&
   SpurResult s = spur_now(tb, f0, std::string("hold_") + b.name);
   uint64_t waited = tb.cycle() - normal;
   while (s.ok && s.worst_dbfs >= kSpurTarget && waited + kFftWords <= kConvergeWords) {
-    const uint64_t chunk = kConvergeWords / 8;
-    run_words(tb, chunk - kFftWords);
+    run_words(tb, std::min(kConvergeWords / 8, kConvergeWords - waited) - kFftWords);
     s = spur_now(tb, f0, std::string("hold_") + b.name);
-    waited += chunk;
+    waited = tb.cycle() - normal;
   }
   figure("hold %s recovery_spur_dbfs=%.2f after_words=%llu", b.name.c_str(), s.worst_dbfs,
          static_cast<unsigned long long>(waited));
