@@ -239,7 +239,8 @@ DR-13 concerns the qualifier and is fixed.
        every sum with both neighbours. The threshold is twice TONE_TH, and the
        alternating test runs at every NUM_CH like the block test.
      - ``hold_pulsed_tone`` (perf, fs/8 and 3 fs/8 at NUM_CH 8 and 16),
-       ``hold_all`` (perf, fs/8, 3 fs/8 and fs/16 pulsed),
+       ``hold_all`` (perf, odd multiples of fs/NUM_CH below fs/2 and
+       fs/(2 NUM_CH), pulsed),
        ``qual_sub_block_gating``
    * - DR-14 alternating tones frozen at NUM_CH 8 and 16
      - A cold start on a tone at 3 fs/16 at NUM_CH 8 is frozen by the

@@ -212,8 +212,22 @@ that once relied on a gain or skew step every window (``release_irq_converged``,
 and wait for runs that give a gain or skew update. Reads that follow a loop
 run wait for the longer run that ends an epoch (:doc:`loop`). ``hold_short``
 warms up over the whole 2^24-sample budget. ``converge_noise_cold_sched``
-still writes a STEP schedule meant for per-window steps and was not run on the
-spectral estimator.
+leaves KO to its ramp and, once the cold phase is over, writes KG and KS of
+STEP to 2 at EST_EPOCH 12 and to 3 at EST_EPOCH 18. Its probes must meet the
+spur target like those of ``converge_noise_cold``.
+
+``hold_all`` takes its blind inputs from NUM_CH: every multiple of
+``fs / NUM_CH`` up to fs/2, every odd multiple of ``fs / (2 NUM_CH)``, tones
+at 10^-4 fs, 0.47 fs and 0.4999 fs, silence, overrange bursts closer together
+than three blocks, overrange on one sub-ADC, and pulsed tones at the odd
+multiples of ``fs / NUM_CH`` below fs/2 and at ``fs / (2 NUM_CH)``. Every
+window under a blind input must be ineligible, except under a pulsed tone and,
+at NUM_CH 8 and 16, under an alternating tone, which the qualifier passes. The
+coefficient limits apply to every case. Moves are taken up to the swap that
+follows the first estimator epoch end after the blind input, because the sums
+of eligible blind windows reach gain and skew only there. The last spur
+measurement of a case ends no later than 2^24 samples after normal input
+returns.
 
 Features and tests
 ------------------

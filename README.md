@@ -128,6 +128,7 @@ own spurs. Each row is one perf test, run as
 | `est_grid_tones`: four tones drawn over the band | -94.0 to -96.7 | -84.2 to -89.5 | -93.5, **-68.9**, **-63.7**, -96.1 |
 | `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | **-59.9**, -86.7, -85.2 | not applicable | **-64.4**, **-65.5**, **-67.8**, -83.1, -83.7, -86.1 |
 | `converge_noise_cold`, worst probe over the band | -78.1 | **-69.0** | -84.1 |
+| `converge_noise_cold_sched`: KG and KS 2 from EST_EPOCH 12, 3 from 18 | -83.3 | not run | not run |
 | `converge_pulsed` | -92.4 | -87.9 | **-31.2** |
 | `drift` (use case 3, target -66), worst over the ramp | -69.4 | -69.6 | -69.0 |
 
@@ -211,9 +212,20 @@ spectrum buffers and weights are flip-flops, alone holds 154,274.
   blind test catches them: `est_two_tone_on_mode` leaves -47.0 (difference)
   and -34.1 dBFS (sum) at the default build, -50.9 and -25.4 at the small
   and -51.8 and -44.9 at the large build.
-- `hold_all` fails at the small build on fs/16, which it expects to be blind,
-  but at NUM_CH 4 fs/16 does not alias onto its own images, so the qualifier
-  passes it. The test's list of blind tones was written for NUM_CH 8.
+- Use case 4 is missed on alternating tones at NUM_CH 8 and 16. The qualifier
+  passes an odd multiple of fs/(2 NUM_CH) there, and the spectral estimator
+  holds none of the modes whose images share its bins (DR-20). In `hold_all`
+  (seed 1) fs/16, 3 fs/16, 5 fs/16 and a pulsed fs/16 move gain by up to
+  20,227 and skew by up to 1,941 units at the default build. Every odd
+  multiple of fs/32 below 0.412 fs and a pulsed fs/32 move them by up to
+  22,905 and 2,184 at the large build. The limits are 157 and 13. The
+  tones above 0.412 fs fail the near-fs/2 test and hold. The spur target
+  returns within 2^24 samples in every case except fs/32 at the large build
+  (-71.6 dBFS), whose drawn tone stays near -72 dBFS even without a blind
+  input. The small build passes every case.
+- `hold_all` counts the epoch updates on normal input that follow a blind
+  input, and at the large build these moved skew by 13 units, the whole 1%
+  limit, after 15 fs/32, whose windows were all ineligible.
 - The offset ramp's first update takes the mean of one window. At DATA_W 14
   with noise at a quarter of full scale that mean scatters by about 1.5 LSB,
   so a start offset within 1.5 LSB of the range edge can touch the clamp and
@@ -225,10 +237,9 @@ spectrum buffers and weights are flip-flops, alone holds 154,274.
   tables changed with it. A change of MASK did that once, and the large build
   disagreed with the model until the tables followed.
 - Not run since the spectral estimator: seeds 2 and 3 of the grid on the RTL,
-  the older perf tests beyond those in the table (converge, hold, review and
-  window rewrite runs, the clipping corner of DR-16), `make sweep` and
-  `make formal-full`. `converge_noise_cold_sched` still writes a STEP schedule
-  meant for per-window steps.
+  the older perf tests beyond those in the table and `hold_all` (converge,
+  hold, review and window rewrite runs, the clipping corner of DR-16),
+  `make sweep` and `make formal-full`.
 - `tic_est_xspec` keeps its two spectrum buffers and its weights in
   flip-flops (each bank is at most 4,096 bits). A synthesis of the unit alone
   (the flow's Yosys step, not `make synth`) gave 154,626 cells at NUM_CH 8 and
