@@ -421,8 +421,9 @@ A tone at ``k fs / NUM_CH`` is constant within every sub-ADC and one at an odd
 multiple of ``fs / (2 NUM_CH)`` alternates, so each falls on its own images.
 The DC-class tone drags the offset loop and is masked at every ``NUM_CH``. At
 ``NUM_CH`` 8 and 16 an alternating tone is left to the spectral estimator,
-which holds the modes whose images fall on the tone and updates the rest, so
-the alternating tests only trip at ``NUM_CH`` 4. A masked tone that is on for
+so the alternating tests only trip at ``NUM_CH`` 4. The estimator gives the
+tone's own bins no weight but builds no hold of the modes whose images share
+them, so such a tone still moves gain and skew (DR-20). A masked tone that is on for
 only part of a block keeps the block's ratio near its duty, below TONE_TH, while it
 still drags every channel's mean, which is why the test also runs on
 sub-blocks. Near DC or fs/2 the channel means
