@@ -38,7 +38,7 @@ endif
 
 # RAM macro units, with room at the die edge for the power ring
 ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft tic_est_weight),)
-  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+  export PDN_TCL = $(TIC_SYN_DIR)/pdn_macros.tcl
   export MACRO_ROWS_HALO_X = 2
   export MACRO_ROWS_HALO_Y = 2
   export CORE_MARGIN = 2
