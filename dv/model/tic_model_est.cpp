@@ -247,6 +247,7 @@ void StatsModel::process(const Slot& prev, const Slot& cur, const Slot& next) {
     ev.restart = word.restart;
     ev.valid = word.valid;
     ev.accepted = accept;
+    ev.tone_gated = all_valid && tone;
     ev.bypass = word.bypass;
     ev.ovr = word.ovr;
     for (int lane = 0; lane < est::kLanes; ++lane)
@@ -287,6 +288,7 @@ void StatsModel::close_block() {
   const unsigned own = judge_block(blk_, blk_cnt_, blk_ovr_words_, b.cfg);
   b.pass = own == 0;
   b.reasons = own | blk_sub_reasons_;
+  b.own = own;
   blocks.push_back(b);
   if (keep_events) {
     StatsEvent ev;
@@ -589,11 +591,13 @@ void SpectralPath::reset() {
   const uint64_t keep_pass = pass_slots;
   const uint64_t keep_form = form_slots;
   const uint64_t keep_completion = completion_slots;
+  const bool keep_tone_gate = tone_gate;
   const bool keep = keep_records;
   *this = SpectralPath(num_ch_);
   pass_slots = keep_pass;
   form_slots = keep_form;
   completion_slots = keep_completion;
+  tone_gate = keep_tone_gate;
   keep_records = keep;
 }
 
@@ -705,7 +709,10 @@ void SpectralPath::rest_phase(const StatsEvent& e) {
     if (t < b.rec.capture || t >= b.rec.capture + kBlockWords) continue;
     const uint64_t w = t - b.rec.capture;
     for (int l = 0; l < est::kLanes; ++l) b.s[16 * w + l] = e.s[l];
-    if (!e.accepted || e.bypass || e.ovr != 0) b.gated = true;
+    if (!e.accepted && (tone_gate || !e.tone_gated)) b.gate_cause |= 1u;
+    if (e.bypass) b.gate_cause |= 2u;
+    if (e.ovr != 0) b.gate_cause |= 4u;
+    if (b.gate_cause != 0) b.gated = true;
     if (w == 0) b.qblock = e.block;
   }
 
@@ -746,6 +753,8 @@ void SpectralPath::complete(Block& b) {
   }
   if (first >= 0) {
     ++drop_reason[first];
+    for (int i = 0; i < 3; ++i)
+      if (first == kDropGated && (b.gate_cause >> i & 1u)) ++gate_cause[i];
     if (dropped_ != 0xFFFFFFFFu) ++dropped_;
   } else if (!first_epoch_ && b.rec.pass_run) {
     for (int k = 0; k < modes_; ++k) fold_sums(win_[k], b.sums[k], b.y.exp, &sat_seen_);

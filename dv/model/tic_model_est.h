@@ -102,6 +102,7 @@ struct BlockVerdict {
   uint32_t ovr_words = 0;   // valid word slots with an overrange flag
   uint32_t tone_gated = 0;  // word slots gated for a tone only
   unsigned reasons = 0;     // block and sub-block reasons, as STATUS reports them
+  unsigned own = 0;         // block reasons only
   bool pass = false;        // block tests only
   QualCfg cfg;              // thresholds sampled at the block's first word
 };
@@ -116,6 +117,7 @@ struct StatsEvent {
   bool restart = false;
   bool valid = false;
   bool accepted = false;
+  bool tone_gated = false;  // valid, refused only for a tone
   bool bypass = false;
   uint16_t ovr = 0;
   int16_t s[est::kLanes] = {};
@@ -406,6 +408,9 @@ class SpectralPath {
   uint64_t form_slots = 0;
   // slots from a capture start to its completion
   uint64_t completion_slots = 4160;
+  // a tone-gated word drops its block as the RTL does; cleared, only invalid-gated, bypass and
+  // overrange words do, and signal at k fs / NUM_CH is left to the masked bins
+  bool tone_gate = true;
 
   // per block, for the tests
   struct Record {
@@ -439,6 +444,8 @@ class SpectralPath {
 
   // drops by reason, first reason that holds in the order above
   uint64_t drop_reason[5] = {};
+  // gated drops by the words' cause: not accepted, bypass, overrange
+  uint64_t gate_cause[3] = {};
   uint64_t completions = 0;
   uint64_t p_blocks_total = 0;
 
@@ -447,6 +454,7 @@ class SpectralPath {
     Record rec;
     uint64_t qblock = 0;
     bool gated = false;
+    unsigned gate_cause = 0;
     bool blind = false;
     bool doomed_restart = false;
     bool doomed_epoch = false;

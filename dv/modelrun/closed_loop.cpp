@@ -28,8 +28,11 @@ struct Options {
   double noise_hi = 0.0;
   double tone = 0.0;
   int tones = 200;  // sinusoids of a noise band
+  double pulse = 0.0;  // tone added on 24 words in every 128
+  double pulse_amp = 0.0;
   uint64_t samples = uint64_t{1} << 24;
   uint64_t completion = 0;  // 0 keeps the model's 4,160
+  bool tone_gate = true;
   int kg_cold = -1, ks_cold = -1, n_cold = -1, kg = -1, ks = -1, ko = -1;
   int est_log2 = -1, est_cold_log2 = -1, floor_log2 = -1, hold_log2 = -1;
   bool trace = false;
@@ -61,6 +64,7 @@ class Loop {
       : o_(o),
         dp_(o.num_ch, o.data_w, o.diff_taps),
         adc_(o.num_ch, o.data_w, o.seed),
+        burst_(o.num_ch, o.data_w, o.seed),
         head_(o.num_ch),
         stats_(o.num_ch),
         spectral_(o.num_ch),
@@ -68,23 +72,45 @@ class Loop {
         coef_(o.num_ch) {
     stats_.keep_events = true;
     if (o.completion != 0) spectral_.completion_slots = o.completion;
+    spectral_.tone_gate = o.tone_gate;
     est_cfg_ = tic::kEstCfgReset;
     est_sched_ = tic::kEstSchedReset;
   }
 
   tic::AdcModel& adc() { return adc_; }
+  tic::AdcModel& burst() { return burst_; }
+  bool pulsed = false;
   tic::SpectralPath& spectral() { return spectral_; }
   tic::LoopModel& loop() { return loop_; }
   tic::CoefModel& coef() { return coef_; }
   uint64_t cycle() const { return cycle_; }
   int results = 0;
   int updates = 0;
+
+  // qualifier verdicts and epoch runs of the main run
+  struct Counts {
+    uint64_t sub_blocks = 0, sub_dc = 0, sub_alt = 0, sub_floored = 0;
+    uint64_t blocks = 0, blocks_pass = 0, block_reason[7] = {};
+    uint64_t words = 0, tone_gated = 0;
+    uint64_t windows = 0, eligible = 0, window_reason[6] = {};
+    int epoch_runs = 0;
+    unsigned held = 0;
+  } counts;
   std::vector<int16_t>* sink = nullptr;
 
   void step(tic::DpIn in) {
     int32_t codes[kLanes];
     uint16_t ovr = 0;
     adc_.next_word(codes, &ovr);
+    if (pulsed) {
+      int32_t on[kLanes];
+      uint16_t on_ovr = 0;
+      burst_.next_word(on, &on_ovr);
+      if (cycle_ % 128 < 24) {
+        std::memcpy(codes, on, sizeof codes);
+        ovr = on_ovr;
+      }
+    }
     in.valid = in.rst_n;
     for (int l = 0; l < kLanes; ++l) in.x[l] = codes[l];
     in.ovr = in.valid ? ovr : 0;
@@ -205,10 +231,30 @@ class Loop {
     for (const tic::StatsEvent& e : stats_.events) spectral_.push(e);
     stats_.events.clear();
     spectral_.advance(slot);
-    for (const tic::WindowVerdict& v : stats_.windows) judged_.push_back(v);
+    for (const tic::WindowVerdict& v : stats_.windows) {
+      judged_.push_back(v);
+      ++counts.windows;
+      if (v.eligible) ++counts.eligible;
+      for (int i = 0; i < 6; ++i)
+        if (v.win_reasons >> i & 1u) ++counts.window_reason[i];
+    }
     stats_.windows.clear();
-    while (stats_.blocks.size() > 64) stats_.blocks.pop_front();
-    while (stats_.sub_blocks.size() > 1024) stats_.sub_blocks.pop_front();
+    for (const tic::SubBlockVerdict& v : stats_.sub_blocks) {
+      ++counts.sub_blocks;
+      if (v.reasons & tic::est::kBrToneDc) ++counts.sub_dc;
+      if (v.reasons & tic::est::kBrToneAlt) ++counts.sub_alt;
+      if (v.floored) ++counts.sub_floored;
+    }
+    stats_.sub_blocks.clear();
+    for (const tic::BlockVerdict& b : stats_.blocks) {
+      ++counts.blocks;
+      if (b.pass) ++counts.blocks_pass;
+      for (int i = 0; i < 7; ++i)
+        if (b.own >> i & 1u) ++counts.block_reason[i];
+      counts.words += b.cnt + b.tone_gated;
+      counts.tone_gated += b.tone_gated;
+    }
+    stats_.blocks.clear();
 
     const uint64_t nc = static_cast<uint64_t>(o_.num_ch);
     const uint64_t verdict = 16 * nc + 2 * nc + 52;
@@ -228,6 +274,10 @@ class Loop {
     if (position == verdict + 1 && !judged_.empty() && judged_.front().window + 1 == tag.window) {
       const tic::LoopRun run =
           loop_.run(judged_.front().snap, coef_.state, loop_cfg(), loop_en(), &epoch_);
+      if (run.trace.ends_epoch && !run.trace.modes.empty()) {
+        ++counts.epoch_runs;
+        counts.held = run.trace.held;
+      }
       if (run.trace.gs_update) {
         ++updates;
         if (o_.trace) {
@@ -279,6 +329,7 @@ class Loop {
   Options o_;
   tic::DpModel dp_;
   tic::AdcModel adc_;
+  tic::AdcModel burst_;
   tic::HeadModel head_;
   tic::StatsModel stats_;
   tic::SpectralPath spectral_;
@@ -348,6 +399,7 @@ int main(int argc, char** argv) {
     else if (a == "--noise") std::sscanf(next().c_str(), "%lf,%lf", &o.noise_lo, &o.noise_hi);
     else if (a == "--tone") o.tone = std::stod(next());
     else if (a == "--tones") o.tones = std::stoi(next());
+    else if (a == "--pulse") std::sscanf(next().c_str(), "%lf,%lf", &o.pulse, &o.pulse_amp);
     else if (a == "--samples") o.samples = std::stoull(next());
     else if (a == "--completion") o.completion = std::stoull(next());
     else if (a == "--kg-cold") o.kg_cold = std::stoi(next());
@@ -364,6 +416,7 @@ int main(int argc, char** argv) {
     else if (a == "--out") o.out_dir = next();
     else if (a == "--spur") o.spur = next();
     else if (a == "--trace") o.trace = true;
+    else if (a == "--no-tone-gate") o.tone_gate = false;
     else {
       std::fprintf(stderr, "unknown option %s\n", a.c_str());
       return 2;
@@ -379,6 +432,19 @@ int main(int argc, char** argv) {
   else
     adc.add_noise_band(o.noise_lo, o.noise_hi, 0.25, o.tones);
   adc.commit();
+  if (o.pulse > 0.0) {
+    // the same converter and signal, with the pulsed tone on top
+    tic::AdcModel& burst = lp.burst();
+    burst.randomize(64.0, 0.03, 0.005);
+    for (int c = 0; c < o.num_ch; ++c) burst.channel(c) = adc.channel(c);
+    if (o.tone > 0.0)
+      burst.add_tone(o.tone, amp, 0.3);
+    else
+      burst.add_noise_band(o.noise_lo, o.noise_hi, 0.25, o.tones);
+    burst.add_tone(o.pulse, o.pulse_amp, 0.0);
+    burst.commit();
+    lp.pulsed = true;
+  }
 
   lp.idle(4, false);
   uint32_t cfg = tic::kEstCfgReset;
@@ -420,11 +486,37 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(sp.drop_reason[4]),
               static_cast<unsigned long long>(sp.p_blocks_total), lp.loop().converged());
 
+  const Loop::Counts& n = lp.counts;
+  std::printf("DROPS %s gated_not_accepted=%llu gated_bypass=%llu gated_overrange=%llu\n",
+              o.name.c_str(), static_cast<unsigned long long>(sp.gate_cause[0]),
+              static_cast<unsigned long long>(sp.gate_cause[1]),
+              static_cast<unsigned long long>(sp.gate_cause[2]));
+  std::printf("QUAL %s sub_blocks=%llu sub_dc=%llu sub_alt=%llu sub_floored=%llu blocks=%llu "
+              "blocks_pass=%llu",
+              o.name.c_str(), static_cast<unsigned long long>(n.sub_blocks),
+              static_cast<unsigned long long>(n.sub_dc), static_cast<unsigned long long>(n.sub_alt),
+              static_cast<unsigned long long>(n.sub_floored),
+              static_cast<unsigned long long>(n.blocks),
+              static_cast<unsigned long long>(n.blocks_pass));
+  const char* block_names[7] = {"empty", "ovr", "silence", "tone_dc", "tone_alt", "rho_dc", "rho_nyq"};
+  for (int i = 0; i < 7; ++i)
+    std::printf(" fail_%s=%llu", block_names[i], static_cast<unsigned long long>(n.block_reason[i]));
+  std::printf(" tone_gated_words=%llu of %llu\n", static_cast<unsigned long long>(n.tone_gated),
+              static_cast<unsigned long long>(n.words));
+  std::printf("WINDOWS %s windows=%llu eligible=%llu", o.name.c_str(),
+              static_cast<unsigned long long>(n.windows), static_cast<unsigned long long>(n.eligible));
+  const char* window_names[6] = {"fill", "gate", "sat", "bypass", "not_tracking", "apply"};
+  for (int i = 0; i < 6; ++i)
+    std::printf(" %s=%llu", window_names[i], static_cast<unsigned long long>(n.window_reason[i]));
+  std::printf(" epoch_runs=%d held=0x%x\n", n.epoch_runs, n.held);
+
   if (o.tone > 0.0) {
+    lp.pulsed = false;
     const double s = spur_of(lp, o, o.tone, "own");
     std::printf("SPUR %s tone=%.6f spur_dbfs=%.2f\n", o.name.c_str(), o.tone, s);
     return 0;
   }
+  lp.pulsed = false;
   lp.write(TIC_REG_CTRL, TIC_MODE_FROZEN | TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN);
   const double centre = 0.5 * (o.noise_lo + o.noise_hi);
   const double own[3] = {o.noise_lo, centre, o.noise_hi};

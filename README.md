@@ -184,12 +184,32 @@ spectrum buffers and weights are flip-flops, alone holds 154,274.
 
 - Use case 2 is missed on the inputs in bold above. Each was measured once,
   at seed 1, and the perf tests that check them fail:
-  - Noise bands at 0.37 fs contain 3 fs/8. At fs/64 wide the estimator ends
-    only its first epoch, so gain and skew never update in 2^24 samples
-    (-38.0 to -42.3 dBFS at every build). The cause was not traced. At fs/16
-    wide the default build leaves the offset line at 3 fs/8 at -67.2 dBFS,
-    because signal there cannot be told from an offset, even with the offset
-    ramp to KO 8. The small build reaches -66.2 dBFS on that band.
+  - Noise bands at 0.37 fs contain 3 fs/8. At fs/64 wide gain and skew never
+    update in 2^24 samples (-38.0 to -42.3 dBFS at every build). The band
+    trips the DC-class sub-block test on about 45% of sub-blocks (the
+    alternating test at NUM_CH 4), which gates 83% of the words, and the
+    estimator drops every capture that holds a gated word. In the bit-exact
+    closed loop at the default build 494 of 508 captures are dropped on the
+    word gate and only 14 reach `P`, so the first epoch, which needs 16, has
+    not ended by 2^24 samples. The windows stay eligible (421 of 509), and no
+    mode is held because no epoch is solved. The rule is as specified, but it
+    is stricter than the estimator needs, because the bins at k fs/NUM_CH are
+    masked and a block made blind by a tone still fails its qualifier block.
+    Dropping a capture only for invalid-gated, bypass and overrange words
+    (`closed_loop --no-tone-gate`) gives 15 updates at the default build and
+    21 at the large build, and the images fall from -37.8 to -81.6 dBFS and
+    from -44.7 to -93.6 dBFS. The small build reaches -74.3 dBFS, with -66.2
+    dBFS over the band from its differentiator. What then remains is the
+    offset line at 3 fs/8 (-46.4 and -58.6 dBFS at the default and large
+    builds). The RTL change is in `tic_stats`, which would pass
+    `~i_gate_invalid` instead of the acceptance to `i_accept` of
+    `tic_est_ctrl`, with the first drop rule of doc/estimator.rst and the
+    unit benches changed to match. At fs/16 wide few words are gated (7%),
+    the estimator runs 20 epochs with no mode held, and the same change moves
+    its images by less than 0.2 dB. The default build leaves the offset line
+    at 3 fs/8 at -67.2 dBFS there, because signal at 3 fs/8 cannot be told
+    from an offset, even with the offset ramp to KO 8. The small build
+    reaches -66.2 dBFS on that band.
   - At (4, 10, 7) the 7-tap differentiator's ripple limits skew to the
     frequencies where the loop converged (-63 to -72 dBFS on wide bands,
     -69.0 for `converge_noise_cold`), as the study also found.
