@@ -292,7 +292,10 @@ timeline, and its figures are in :doc:`estimator`.
      - Covered by
    * - DR-18 cold start against the block rate
      - 2^24 samples hold 512 blocks at one per 2,048 clocks, so 128-block
-       epochs with a weights-only first epoch give two updates.
+       epochs with a weights-only first epoch give two updates. Noise fs/64
+       wide at 0.37 fs tone-gates 83% of the words, and while every word
+       refused by the gate dropped its capture, 495 of 508 captures were
+       dropped at the default build and no epoch ended in 2^24 samples.
      - serious
      - A 16-block first epoch, then epochs of 16 blocks (EST_COLD_LOG2 and
        EST_LOG2 4) with full steps for the first six updates (N_COLD) and
@@ -300,9 +303,15 @@ timeline, and its figures are in :doc:`estimator`.
        Captures sit 512 slots into each 2,048, because at 0 every completion
        fell before the verdict of the window it followed and every block was
        dropped at the shortest windows. The study prefers one block per 1,024
-       slots, which is not built (known issue).
+       slots, which is not built (known issue). A capture is dropped for
+       invalid-gated, bypass and overrange words only. On the 0.37 fs band
+       the bit-exact closed loop (``closed_loop --noise
+       0.3621875,0.3778125`` of ``make -C dv/modelrun``, seed 1) then ends 17
+       epochs with 16 updates at the default build, and the worst spur is
+       the offset line at 3 fs/8 at -60.3 dBFS, where the images stood at
+       -38.9 dBFS before.
      - ``make study``, ``est_grid_*`` (perf, default build, seed 1),
-       ``est_short_window_runs``
+       ``est_short_window_runs``, ``est_drop_rules``
    * - DR-19 epoch sums across a swap
      - An epoch of one long window folded the window measured under the old
        set after its own update, and a full step oscillated.

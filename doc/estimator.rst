@@ -11,9 +11,9 @@ per-channel gain and skew steps. The offset loop, the correction datapath, the
 swap rules and the 12-cycle latency are unchanged.
 
 The spectral path sits in ``tic_stats`` beside the window statistics. It reads
-the same 13-bit sample ``s`` and the same word acceptance as the statistics,
-both of which ``tic_qual`` supplies (:doc:`microarchitecture`). All arithmetic
-below is on integers and is exact unless a rounding is written.
+the same 13-bit sample ``s`` as the statistics and the invalid part of their
+word gate, both of which ``tic_qual`` supplies (:doc:`microarchitecture`). All
+arithmetic below is on integers and is exact unless a rounding is written.
 
 Notation
 --------
@@ -66,7 +66,7 @@ are being formed (below). Every capture is counted
 as used or dropped at its completion. The block is dropped, and counted in
 EST_DROP, when any of these holds:
 
-* one of its 32 words was not accepted by the word gate of the statistics
+* one of its 32 words was invalid-gated by the word gate of the statistics
   (:doc:`microarchitecture`), is a bypass word, or carries an overrange flag
   in any lane;
 * the qualifier block that holds it fails any of the qualifier's block tests
@@ -80,6 +80,12 @@ EST_DROP, when any of these holds:
 
 Within one word slot a restart takes effect first, then a verdict with its
 fold and any epoch end, then a completion, then a capture start.
+
+A tone-gated word does not drop its block. The tone gate protects the channel
+means of the offset loop, while a tone at ``k fs / M`` falls in the masked
+bins, and a block that a tone leaves blind still fails its qualifier block.
+Noise near 3 fs/8 can tone-gate most words, and dropping on them would leave
+too few blocks to end an epoch.
 
 Otherwise the block is used, and in every epoch after the first its
 cross-spectral sums are added to the window sums. A block is attributed to the
@@ -607,8 +613,8 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
    * - ``i_accept``, ``i_bypass``, ``i_ovr``
      - in
      - 1 each
-     - the word is accepted by the word gate of the statistics, carries the
-       bypass flag, is valid with an overrange flag
+     - the word is not invalid-gated (tone-gated words are taken), carries
+       the bypass flag, is valid with an overrange flag
    * - ``i_restart``
      - in
      - 1

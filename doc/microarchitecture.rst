@@ -221,13 +221,14 @@ built from ``tic_est_ctrl``, ``tic_est_fft``, ``tic_est_xspec`` and
 ``tic_est_weight``. It takes the 16 values of ``s`` of a word from the
 register stage that feeds the products of the sums above, with the word's
 control registered once more so that both arrive together: the window start,
-the acceptance of the word gate, the bypass flag, whether a valid word
-carries an overrange flag in any lane, and the restart flag. The restart flag
-is the ``restart`` bit of the word tag, which ``tic_coef`` sets on the first
-word of a window whose swap took a loop result with a gain or skew update, or
-applied an override. The block verdicts of ``tic_qual`` reach the path in the
-cycle they reach the sums, and the window verdict and its eligibility in the
-cycle they reach ``tic_loop``.
+whether the word passed the invalid part of the word gate, the bypass flag,
+whether a valid word carries an overrange flag in any lane, and the restart
+flag. A tone-gated word is passed on as taken (:doc:`estimator`). The restart
+flag is the ``restart`` bit of the word tag, which ``tic_coef`` sets on the
+first word of a window whose swap took a loop result with a gain or skew
+update, or applied an override. The block verdicts of ``tic_qual`` reach the
+path in the cycle they reach the sums, and the window verdict and its
+eligibility in the cycle they reach ``tic_loop``.
 
 .. list-table::
    :header-rows: 1
@@ -275,9 +276,9 @@ tripped the sub-block test below, and these neighbours can lie in the adjacent
 blocks and windows. A word slot is accepted if it is neither. Because whole
 words are gated, every channel keeps the same sample count. A tone-gated word
 is left out of every sum and of the accepted count that MIN_FILL checks, but
-only invalid-gated words count towards GATE_MAX. Tone gating is not a freeze
-event in itself, while a window that fails MIN_FILL because of it is one, like
-any other fill failure.
+only invalid-gated words count towards GATE_MAX and drop an estimator capture.
+Tone gating is not a freeze event in itself, while a window that fails
+MIN_FILL because of it is one, like any other fill failure.
 
 An overrange flag does not gate a word. A word carries an overrange flag when
 any of its 16 lanes does, and the block counts its valid word slots that do.

@@ -422,7 +422,7 @@ changes. They are compiled only into the coverage builds.
    * - ``cp_est_drop_gated``
      - ``tic_est_ctrl``
      - a block completes and is dropped only because one of its words was
-       gated, a bypass word or overrange
+       invalid-gated, a bypass word or overrange
    * - ``cp_est_drop_blind``
      - ``tic_est_ctrl``
      - a block completes and is dropped only because its qualifier block
