@@ -901,7 +901,8 @@ struct Script {
   int est_log2 = 3;
   int cold_log2 = 3;
   int cold_verdicts = 0;  // verdicts given with the cold flag after the first epoch end
-  uint64_t reject_slot = UINT64_MAX;     // a word the gate refuses
+  uint64_t reject_slot = UINT64_MAX;     // a word the gate refuses as invalid
+  uint64_t tone_slot = UINT64_MAX;       // a word the gate refuses for a tone
   uint64_t bypass_slot = UINT64_MAX;     // a bypass word
   uint64_t ovr_slot = UINT64_MAX;        // a word with an overrange flag
   uint64_t blind_block = UINT64_MAX;     // a qualifier block that fails
@@ -921,7 +922,8 @@ tic::StatsEvent word_at(const Script& sc, uint64_t t) {
   e.wstart = t % sc.window_len == 0;
   e.restart = e.wstart && t / sc.window_len == sc.restart_window;
   e.valid = true;
-  e.accepted = t != sc.reject_slot;
+  e.accepted = t != sc.reject_slot && t != sc.tone_slot;
+  e.tone_gated = t == sc.tone_slot;
   e.bypass = t == sc.bypass_slot;
   e.ovr = t == sc.ovr_slot ? 0x0100 : 0;
   for (int l = 0; l < 16; ++l) e.s[l] = static_cast<int16_t>(sample_at(t, l));
@@ -1206,6 +1208,7 @@ bool case_path_plain() {
 bool case_path_drops() {
   Script sc;
   sc.reject_slot = 3 * 2048 + 512 + 17;
+  sc.tone_slot = 13 * 2048 + 512 + 6;
   sc.bypass_slot = 24 * 2048 + 512 + 31;
   sc.ovr_slot = 30 * 2048 + 512;
   sc.blind_block = (5 * 2048 + 512) / qual_len(sc);

@@ -591,13 +591,11 @@ void SpectralPath::reset() {
   const uint64_t keep_pass = pass_slots;
   const uint64_t keep_form = form_slots;
   const uint64_t keep_completion = completion_slots;
-  const bool keep_tone_gate = tone_gate;
   const bool keep = keep_records;
   *this = SpectralPath(num_ch_);
   pass_slots = keep_pass;
   form_slots = keep_form;
   completion_slots = keep_completion;
-  tone_gate = keep_tone_gate;
   keep_records = keep;
 }
 
@@ -709,7 +707,8 @@ void SpectralPath::rest_phase(const StatsEvent& e) {
     if (t < b.rec.capture || t >= b.rec.capture + kBlockWords) continue;
     const uint64_t w = t - b.rec.capture;
     for (int l = 0; l < est::kLanes; ++l) b.s[16 * w + l] = e.s[l];
-    if (!e.accepted && (tone_gate || !e.tone_gated)) b.gate_cause |= 1u;
+    // a tone-gated word is left to the masked bins and the block verdict
+    if (!e.accepted && !e.tone_gated) b.gate_cause |= 1u;
     if (e.bypass) b.gate_cause |= 2u;
     if (e.ovr != 0) b.gate_cause |= 4u;
     if (b.gate_cause != 0) b.gated = true;

@@ -408,9 +408,6 @@ class SpectralPath {
   uint64_t form_slots = 0;
   // slots from a capture start to its completion
   uint64_t completion_slots = 4160;
-  // a tone-gated word drops its block as the RTL does; cleared, only invalid-gated, bypass and
-  // overrange words do, and signal at k fs / NUM_CH is left to the masked bins
-  bool tone_gate = true;
 
   // per block, for the tests
   struct Record {
@@ -444,7 +441,7 @@ class SpectralPath {
 
   // drops by reason, first reason that holds in the order above
   uint64_t drop_reason[5] = {};
-  // gated drops by the words' cause: not accepted, bypass, overrange
+  // gated drops by the words' cause: invalid-gated, bypass, overrange
   uint64_t gate_cause[3] = {};
   uint64_t completions = 0;
   uint64_t p_blocks_total = 0;

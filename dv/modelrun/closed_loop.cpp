@@ -32,7 +32,6 @@ struct Options {
   double pulse_amp = 0.0;
   uint64_t samples = uint64_t{1} << 24;
   uint64_t completion = 0;  // 0 keeps the model's 4,160
-  bool tone_gate = true;
   int kg_cold = -1, ks_cold = -1, n_cold = -1, kg = -1, ks = -1, ko = -1;
   int est_log2 = -1, est_cold_log2 = -1, floor_log2 = -1, hold_log2 = -1;
   bool trace = false;
@@ -72,7 +71,6 @@ class Loop {
         coef_(o.num_ch) {
     stats_.keep_events = true;
     if (o.completion != 0) spectral_.completion_slots = o.completion;
-    spectral_.tone_gate = o.tone_gate;
     est_cfg_ = tic::kEstCfgReset;
     est_sched_ = tic::kEstSchedReset;
   }
@@ -416,7 +414,6 @@ int main(int argc, char** argv) {
     else if (a == "--out") o.out_dir = next();
     else if (a == "--spur") o.spur = next();
     else if (a == "--trace") o.trace = true;
-    else if (a == "--no-tone-gate") o.tone_gate = false;
     else {
       std::fprintf(stderr, "unknown option %s\n", a.c_str());
       return 2;
@@ -487,7 +484,7 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(sp.p_blocks_total), lp.loop().converged());
 
   const Loop::Counts& n = lp.counts;
-  std::printf("DROPS %s gated_not_accepted=%llu gated_bypass=%llu gated_overrange=%llu\n",
+  std::printf("DROPS %s gated_invalid=%llu gated_bypass=%llu gated_overrange=%llu\n",
               o.name.c_str(), static_cast<unsigned long long>(sp.gate_cause[0]),
               static_cast<unsigned long long>(sp.gate_cause[1]),
               static_cast<unsigned long long>(sp.gate_cause[2]));
