@@ -563,6 +563,8 @@ module tic_stats
   logic                      est_restart_r;
   logic [LANES-1:0][S_W-1:0] est_s;
 
+  // a tone-gated word does not drop a capture, because the masked bins and the block verdict
+  // already keep a tone out of the estimate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       est_wstart_r  <= 1'b0;
@@ -572,7 +574,7 @@ module tic_stats
       est_restart_r <= 1'b0;
     end else begin
       est_wstart_r  <= tag_r.wstart;
-      est_accept_r  <= ctl_word.accept;
+      est_accept_r  <= started & ~i_gate_invalid;
       est_bypass_r  <= tag_r.bypass;
       est_ovr_r     <= ctl_word.ovr;
       est_restart_r <= tag_r.wstart & tag_r.restart;
