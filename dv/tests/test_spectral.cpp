@@ -430,8 +430,9 @@ TIC_TEST(est_counters, TIC_ALL) {
     TIC_CHECK(est_read(tb, a) == 0, "0x%03x not cleared by reset", a);
 }
 
-// gated words and blind blocks drop every block they touch: with one invalid word in every
-// 16 slots, or every qualifier block silent, EST_DROP counts every completion
+// invalid-gated words and blind blocks drop every block they touch: with one invalid word in
+// every 16 slots, or every qualifier block silent, EST_DROP counts every completion. Words
+// gated for a tone drop nothing.
 TIC_TEST(est_drop_rules, TIC_ALL) {
   const unsigned win_log2 = 14;
   const uint64_t window = tb.window_cycles(win_log2);
@@ -439,8 +440,20 @@ TIC_TEST(est_drop_rules, TIC_ALL) {
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
   adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  AdcModel dc = adc;
   adc.add_tone(random_tone(tb), tone_amplitude(tb.data_w()), 0.3);
+  dc.add_tone(1.0 / tb.num_ch(), 0.5, 0.4);
   AdcSource src(tb, adc);
+  bool bursts = false;
+  src.override_word = [&](uint64_t cycle, Word& w) {
+    int32_t codes[AdcModel::kLanes];
+    uint16_t ovr = 0;
+    dc.next_word(codes, &ovr);
+    if (!bursts || cycle % 48 >= 16) return false;
+    for (int l = 0; l < kLanes; ++l) w.s[l] = codes[l];
+    w.ovr = ovr;
+    return true;
+  };
   est_cold_start(tb, win_log2);
 
   // a clean stretch first, so that the first epoch ends and blocks are used
@@ -462,6 +475,35 @@ TIC_TEST(est_drop_rules, TIC_ALL) {
             "gated stretch: EST_DROP rose by %u over %llu completions", drop1 - drop0,
             static_cast<unsigned long long>(gated_completions));
   src.gate = nullptr;
+
+  // a tone at fs / NUM_CH on 16 words in every 48 trips a sub-block of every burst, so every
+  // capture holds tone-gated words, while the blocks pass on the words left
+  tb.step(4 * window);
+  auto tripped_dc = [&]() {
+    uint64_t n = 0;
+    for (const SubBlockVerdict& v : env.stats.sub_blocks) n += (v.reasons & est::kBrToneDc) != 0;
+    return n;
+  };
+  const uint64_t tone_completions0 = env.spectral.completions;
+  const uint64_t tone_gated0 = env.spectral.drop_reason[0];
+  const uint32_t tone_drop0 = est_read(tb, TIC_REG_EST_DROP);
+  const uint64_t tripped0 = tripped_dc();
+  bursts = true;
+  tb.step(6 * window);
+  check_counters(tb, env, "tone-gated");
+  bursts = false;
+  const uint64_t tone_completions = env.spectral.completions - tone_completions0;
+  const uint32_t tone_drops = est_read(tb, TIC_REG_EST_DROP) - tone_drop0;
+  const uint64_t tripped = tripped_dc() - tripped0;
+  TIC_CHECK(tripped > 0, "no sub-block tripped on the bursts");
+  TIC_CHECK(env.spectral.drop_reason[0] == tone_gated0, "the model dropped %llu blocks as gated",
+            static_cast<unsigned long long>(env.spectral.drop_reason[0] - tone_gated0));
+  figure("est_drop_rules tone_gated num_ch=%d tripped=%llu completions=%llu dropped=%u", tb.num_ch(),
+         static_cast<unsigned long long>(tripped), static_cast<unsigned long long>(tone_completions),
+         tone_drops);
+  TIC_CHECK(2 * tone_drops < tone_completions,
+            "tone-gated stretch: EST_DROP rose by %u over %llu completions", tone_drops,
+            static_cast<unsigned long long>(tone_completions));
 
   // POW_MIN at its largest fails the silence test of every qualifier block while it floors
   // every sub-block test, so no word is gated (a tone at k fs / NUM_CH would gate its words)

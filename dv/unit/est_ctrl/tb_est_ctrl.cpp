@@ -94,7 +94,7 @@ struct Config {
 struct Slot {
   bool wstart = false;
   uint16_t s[kLanes] = {};
-  bool accept = true;
+  bool accept = true;  // not invalid-gated
   bool bypass = false;
   bool ovr = false;
   bool restart = false;
@@ -672,7 +672,7 @@ int main(int argc, char** argv) {
     Config cfg;
     cfg.bad_word = 1.0 / 60;
     return b.run_case("gated_words", cfg, [](Bench& t, const Reference& r) {
-      t.need(r.reasons[kGated] > 0, "blocks dropped for a gated word");
+      t.need(r.reasons[kGated] > 0, "blocks dropped for an invalid-gated word");
       t.need(r.used_total > 0, "blocks used");
       return true;
     });
