@@ -122,8 +122,8 @@ own spurs. Each row is one perf test, run as
 | Test | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
 |---|---|---|---|
 | `est_grid_wide`: 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -74.8, -81.9, -85.2, -88.1 | **-63.7**, -79.1, **-72.0**, **-63.0** | -78.0, -87.6, -82.6, -86.1 |
-| `est_grid_fs16`: fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -89.8, -80.5, -92.0, -87.5, **-67.2** | -82.2, -75.5, -77.3, -78.4, **-66.2** | -77.5, -82.7, -91.2, -84.5, -79.1 |
-| `est_grid_fs64`: the same centres | -87.5, -93.2, -89.0, -91.5, **-38.0** | -83.0, -80.6, -83.7, -83.5, **-39.1** | -97.0, -95.2, -96.3, -94.2, **-42.3** |
+| `est_grid_fs16`: fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -89.8, -80.5, -92.0, -87.5, **-67.1** | -82.2, -74.3, -77.3, -78.4, **-65.6** | -77.5, -82.0, -91.2, -84.8, -79.7 |
+| `est_grid_fs64`: the same centres | -87.5, -93.2, -89.0, -91.5, **-53.3** | -83.0, -80.6, -83.7, -83.5, **-71.8** | -96.2, -95.2, -97.7, -93.4, **-60.8** |
 | `est_grid_fs256`: the same centres | -90.4, -89.7, -90.7, -88.6, -78.8 | -79.6, -81.0, -85.1, -81.0, -80.5 | -96.8, -95.9, -92.8, -91.3, -73.5 |
 | `est_grid_tones`: four tones drawn over the band | -94.0 to -96.7 | -84.2 to -89.5 | -93.5, **-68.9**, **-63.7**, -96.1 |
 | `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | **-59.9**, -86.7, -85.2 | not applicable | **-64.4**, **-65.5**, **-67.8**, -83.1, -83.7, -86.1 |
@@ -133,7 +133,11 @@ own spurs. Each row is one perf test, run as
 
 The default column was measured before the model took the pass and forming
 lengths of MASK 2, on the same RTL, with the RTL equal to the model in every
-case. Seeds 2 and 3 of the grid were not run on the RTL.
+case. Seeds 2 and 3 of the grid were not run on the RTL. The `est_grid_fs16`
+and `est_grid_fs64` rows were measured again once tone-gated words no longer
+dropped estimator captures. The other rows are older, and at the small and
+large builds the entries measured again away from 0.37 fs moved by up to
+1.4 dB.
 
 `make study` runs the estimator in double precision on the block's timeline
 over the use case 2 grid at the three CI builds and three seeds;
@@ -184,32 +188,26 @@ spectrum buffers and weights are flip-flops, alone holds 154,274.
 
 - Use case 2 is missed on the inputs in bold above. Each was measured once,
   at seed 1, and the perf tests that check them fail:
-  - Noise bands at 0.37 fs contain 3 fs/8. At fs/64 wide gain and skew never
-    update in 2^24 samples (-38.0 to -42.3 dBFS at every build). The band
-    trips the DC-class sub-block test on about 45% of sub-blocks (the
-    alternating test at NUM_CH 4), which gates 83% of the words, and the
-    estimator drops every capture that holds a gated word. In the bit-exact
-    closed loop at the default build 494 of 508 captures are dropped on the
-    word gate and only 14 reach `P`, so the first epoch, which needs 16, has
-    not ended by 2^24 samples. The windows stay eligible (421 of 509), and no
-    mode is held because no epoch is solved. The rule is as specified, but it
-    is stricter than the estimator needs, because the bins at k fs/NUM_CH are
-    masked and a block made blind by a tone still fails its qualifier block.
-    Dropping a capture only for invalid-gated, bypass and overrange words
-    (`closed_loop --no-tone-gate`) gives 15 updates at the default build and
-    21 at the large build, and the images fall from -37.8 to -81.6 dBFS and
-    from -44.7 to -93.6 dBFS. The small build reaches -74.3 dBFS, with -66.2
-    dBFS over the band from its differentiator. What then remains is the
-    offset line at 3 fs/8 (-46.4 and -58.6 dBFS at the default and large
-    builds). The RTL change is in `tic_stats`, which would pass
-    `~i_gate_invalid` instead of the acceptance to `i_accept` of
-    `tic_est_ctrl`, with the first drop rule of doc/estimator.rst and the
-    unit benches changed to match. At fs/16 wide few words are gated (7%),
-    the estimator runs 20 epochs with no mode held, and the same change moves
-    its images by less than 0.2 dB. The default build leaves the offset line
-    at 3 fs/8 at -67.2 dBFS there, because signal at 3 fs/8 cannot be told
-    from an offset, even with the offset ramp to KO 8. The small build
-    reaches -66.2 dBFS on that band.
+  - Noise bands at 0.37 fs contain 3 fs/8, and signal there cannot be told
+    from an offset, even with the offset ramp to KO 8. In the bit-exact
+    closed loop at the default build (`build/modelrun/closed_loop --noise
+    0.3621875,0.3778125` after `make -C dv/modelrun`, seed 1) the band
+    fs/64 wide trips the DC-class sub-block test on about 45% of sub-blocks
+    and tone-gates 83% of the words. A tone-gated word does not drop an
+    estimator capture, so 127 of 458 captures are dropped, 8 of them for an
+    overrange word and none for a gated word, and the worst spur is the
+    offset line at 3 fs/8 at -60.3 dBFS.
+    When every tone-gated word dropped its capture, the same run dropped 495
+    of 508 captures, ended no epoch and left the images at -38.9 dBFS. On
+    the RTL, `est_grid_fs64` ends 17 epochs with 16 updates at the default
+    build and 22 epochs with 21 updates at the large build, and its worst
+    probe there is the offset line (-53.3 and -60.8 dBFS). At the small build
+    it ends only 6 epochs and an image leaves -71.8 dBFS, because many of the
+    band's qualifier blocks fail the alternating test or hold no accepted
+    word (the closed loop with `--num-ch 4 --data-w 10 --taps 7` drops 219
+    of 497 captures for them). At fs/16 wide `est_grid_fs16` leaves the
+    offset line at 3 fs/8 at -67.1 dBFS at the default build, and an image
+    at the band's upper edge leaves -65.6 dBFS at the small build.
   - At (4, 10, 7) the 7-tap differentiator's ripple limits skew to the
     frequencies where the loop converged (-63 to -72 dBFS on wide bands,
     -69.0 for `converge_noise_cold`), as the study also found.
