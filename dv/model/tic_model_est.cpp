@@ -590,11 +590,15 @@ void SpectralPath::reset() {
   const uint64_t keep_form = form_slots;
   const uint64_t keep_completion = completion_slots;
   const bool keep = keep_records;
+  const bool keep_quiet_drop = quiet_sub_drop;
+  const uint32_t keep_pow_min = quiet_pow_min;
   *this = SpectralPath(num_ch_);
   pass_slots = keep_pass;
   form_slots = keep_form;
   completion_slots = keep_completion;
   keep_records = keep;
+  quiet_sub_drop = keep_quiet_drop;
+  quiet_pow_min = keep_pow_min;
 }
 
 void SpectralPath::clear_window() {
@@ -707,6 +711,7 @@ void SpectralPath::rest_phase(const StatsEvent& e) {
     for (int l = 0; l < est::kLanes; ++l) b.s[16 * w + l] = e.s[l];
     if (!e.accepted || e.bypass || e.ovr != 0) b.gated = true;
     if (w == 0) b.qblock = e.block;
+    if (w + 1 == kBlockWords && quiet_sub_drop && quiet_sub_block(b.s)) b.gated = true;
   }
 
   // cross-spectral pass and P; no pass starts from an epoch end until the weights are formed
@@ -731,6 +736,17 @@ void SpectralPath::rest_phase(const StatsEvent& e) {
       ++p_blocks_total;
     }
   }
+}
+
+// the qualifier's quiet test on the four sub-blocks of a capture
+bool SpectralPath::quiet_sub_block(const std::vector<int32_t>& s) const {
+  constexpr int kSubSamples = est::kLanes << est::kSubWordsLog2;
+  for (int i = 0; i < spectral::kNb; i += kSubSamples) {
+    int64_t mag = 0;
+    for (int n = i; n < i + kSubSamples; ++n) mag += s[n] < 0 ? -s[n] : s[n];
+    if (mag * mag < int64_t{quiet_pow_min} << 14) return true;
+  }
+  return false;
 }
 
 void SpectralPath::complete(Block& b) {

@@ -437,6 +437,11 @@ class SpectralPath {
   };
   std::deque<FormRecord> form_records;
 
+  // a capture with a quiet sub-block counts as gated, so that a burst edge inside it neither
+  // folds nor adds to P. The block does not have this rule, so it stays off for the tests.
+  bool quiet_sub_drop = false;
+  uint32_t quiet_pow_min = 64;
+
   // drops by reason, first reason that holds in the order above
   uint64_t drop_reason[5] = {};
   uint64_t completions = 0;
@@ -463,6 +468,7 @@ class SpectralPath {
   void clear_epoch();
   bool pass_running(uint64_t t) const;
   bool blind_block(uint64_t index) const;
+  bool quiet_sub_block(const std::vector<int32_t>& s) const;
 
   int num_ch_;
   int modes_;

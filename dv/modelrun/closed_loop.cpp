@@ -4,6 +4,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -17,12 +18,19 @@ namespace {
 constexpr int kLatency = 12;
 constexpr int kLanes = 16;
 constexpr uint64_t kFftSamples = 65536;
+constexpr uint64_t kPulsePeriod = 3333;
+constexpr uint64_t kPulseBurst = 667;
 
 struct Options {
   int num_ch = 8;
   int data_w = 12;
   int diff_taps = 15;
   uint64_t seed = 1;
+  uint64_t adc_seed = 0;  // 0 takes seed
+  double phase = 0.3;
+  bool pulsed = false;
+  uint64_t pulse_offset = 0;  // cycles added to the pulse phase
+  bool quiet_drop = false;
   unsigned win_log2 = 12;
   double noise_lo = 0.0;
   double noise_hi = 0.0;
@@ -33,6 +41,7 @@ struct Options {
   int kg_cold = -1, ks_cold = -1, n_cold = -1, kg = -1, ks = -1, ko = -1;
   int est_log2 = -1, est_cold_log2 = -1, floor_log2 = -1, hold_log2 = -1;
   bool trace = false;
+  bool blocks = false;
   std::string name = "case";
   std::string out_dir = ".";
   std::string spur = "dv/scripts/spur.py";
@@ -67,6 +76,8 @@ class Loop {
         loop_(o.num_ch, o.data_w),
         coef_(o.num_ch) {
     stats_.keep_events = true;
+    spectral_.keep_records = o.blocks;
+    spectral_.quiet_sub_drop = o.quiet_drop;
     if (o.completion != 0) spectral_.completion_slots = o.completion;
     est_cfg_ = tic::kEstCfgReset;
     est_sched_ = tic::kEstSchedReset;
@@ -81,10 +92,28 @@ class Loop {
   int updates = 0;
   std::vector<int16_t>* sink = nullptr;
 
+  // bursts of the converter's signal, otherwise a copy of its channels with no signal
+  void pulse(uint64_t seed) {
+    quiet_ = std::make_unique<tic::AdcModel>(o_.num_ch, o_.data_w, seed);
+    for (int c = 0; c < o_.num_ch; ++c) quiet_->channel(c) = adc_.channel(c);
+    quiet_->commit();
+    pulsed_ = true;
+  }
+  void stop_pulses() { pulsed_ = false; }
+
   void step(tic::DpIn in) {
     int32_t codes[kLanes];
     uint16_t ovr = 0;
     adc_.next_word(codes, &ovr);
+    if (quiet_) {
+      int32_t quiet_codes[kLanes];
+      uint16_t quiet_ovr = 0;
+      quiet_->next_word(quiet_codes, &quiet_ovr);
+      if (pulsed_ && (cycle_ + o_.pulse_offset) % kPulsePeriod >= kPulseBurst) {
+        std::memcpy(codes, quiet_codes, sizeof codes);
+        ovr = quiet_ovr;
+      }
+    }
     in.valid = in.rst_n;
     for (int l = 0; l < kLanes; ++l) in.x[l] = codes[l];
     in.ovr = in.valid ? ovr : 0;
@@ -131,6 +160,62 @@ class Loop {
   }
 
   unsigned mode() const { return ctrl_ & 3u; }
+
+  // gain (ppm) and skew (1e-4 sample period) left by a bank, referred to the channel means
+  void residual(const char* label, const tic::CoefBank& bank) const {
+    const int nc = o_.num_ch;
+    std::vector<double> g(nc), t(nc);
+    double gm = 0.0, tm = 0.0;
+    for (int c = 0; c < nc; ++c) {
+      const double corr = std::ldexp(static_cast<double>(bank.gain[c]), -28);
+      g[c] = (1.0 + adc_.channel(c).gain) * (1.0 + corr);
+      t[c] = adc_.channel(c).skew - std::ldexp(static_cast<double>(bank.skew[c]), -26);
+      gm += g[c] / nc;
+      tm += t[c] / nc;
+    }
+    std::printf("%s gain_ppm", label);
+    for (int c = 0; c < nc; ++c) std::printf(" %.0f", 1e6 * (g[c] / gm - 1.0));
+    std::printf(" skew_e4");
+    for (int c = 0; c < nc; ++c) std::printf(" %.1f", 1e4 * (t[c] - tm));
+    std::printf("\n");
+  }
+  void residual(const char* label) const { residual(label, coef_.state); }
+
+  // per completed block, the burst words of its capture and the fit of the sums it folded as
+  // gain (ppm) and skew (1e-4 sample period) of each mode
+  void block_trace(const std::vector<tic::spectral::ModeSums>& before) {
+    const auto& records = spectral_.records;
+    for (; records_seen_ < records.size(); ++records_seen_) {
+      const tic::SpectralPath::Record& r = records[records_seen_];
+      int burst = 0;
+      for (uint64_t s = r.capture; s < r.capture + 32; ++s)
+        burst += (first_start_ + s + o_.pulse_offset) % kPulsePeriod < kPulseBurst ? 1 : 0;
+      std::printf("BLOCK cap=%llu burst=%d drops=0x%x exp=%d folded=%d",
+                  static_cast<unsigned long long>(r.capture), burst, r.drops, r.exp, r.folded);
+      if (r.folded && !before.empty()) {
+        const auto& after = spectral_.window_sums();
+        for (size_t k = 0; k < after.size(); ++k) {
+          const tic::spectral::ModeSums& a = after[k];
+          const tic::spectral::ModeSums& b = before[k];
+          const double ure = double(a.ure - b.ure), uim = double(a.uim - b.uim);
+          const double vre = double(a.vre - b.vre), vim = double(a.vim - b.vim);
+          const double s0 = double(a.s0 - b.s0), s1 = double(a.s1 - b.s1), s2 = double(a.s2 - b.s2);
+          const double det = s0 * s2 - s1 * s1;
+          if (k == 0) std::printf(" s0=%.3g", s0);
+          if (det <= 0.0) {
+            std::printf(" m%zu=held", k + 1);
+            continue;
+          }
+          const double are = (s2 * ure - s1 * vre) / det, aim = (s2 * uim - s1 * vim) / det;
+          const double bre = (s0 * vre - s1 * ure) / det, bim = (s0 * vim - s1 * uim) / det;
+          const double scale = 512.0 / (2.0 * M_PI);
+          std::printf(" m%zu=%.0f,%.0f,%.1f,%.1f", k + 1, 1e6 * are, 1e6 * aim, 1e4 * scale * bim,
+                      -1e4 * scale * bre);
+        }
+      }
+      std::printf("\n");
+    }
+  }
 
  private:
   unsigned loop_en() const { return (ctrl_ >> 4) & 7u; }
@@ -204,7 +289,10 @@ class Loop {
     stats_.push(w, w_tag.win_log2);
     for (const tic::StatsEvent& e : stats_.events) spectral_.push(e);
     stats_.events.clear();
+    std::vector<tic::spectral::ModeSums> before;
+    if (o_.blocks) before = spectral_.window_sums();
     spectral_.advance(slot);
+    if (o_.blocks) block_trace(before);
     for (const tic::WindowVerdict& v : stats_.windows) judged_.push_back(v);
     stats_.windows.clear();
     while (stats_.blocks.size() > 64) stats_.blocks.pop_front();
@@ -218,10 +306,18 @@ class Loop {
         const tic::WindowVerdict& v = judged_.front();
         const bool cold = loop_.cold(loop_cfg());
         epoch_ = spectral_.verdict(slot, v.eligible, cold, est_cfg());
-        if (o_.trace && epoch_.ends)
-          std::printf("TRACE cycle=%" PRIu64 " epoch_end=%u first=%d cold=%d eligible=%d drops=%u\n",
+        if (o_.trace && !v.eligible) ++ineligible_;
+        if (o_.trace && epoch_.ends) {
+          const uint64_t* d = spectral_.drop_reason;
+          std::printf("TRACE cycle=%" PRIu64 " epoch_end=%u first=%d cold=%d eligible=%d drops=%u "
+                      "used=%u ineligible=%u by_reason=%llu,%llu,%llu,%llu,%llu\n",
                       cycle_, spectral_.epochs(), epoch_.first, cold, v.eligible,
-                      spectral_.dropped());
+                      spectral_.dropped(), spectral_.used(), ineligible_,
+                      static_cast<unsigned long long>(d[0]), static_cast<unsigned long long>(d[1]),
+                      static_cast<unsigned long long>(d[2]), static_cast<unsigned long long>(d[3]),
+                      static_cast<unsigned long long>(d[4]));
+          ineligible_ = 0;
+        }
         if (!v.eligible) judged_.pop_front();
       }
     }
@@ -239,6 +335,7 @@ class Loop {
           std::printf("TRACE cycle=%" PRIu64 " update=%d held=0x%x kg=%u ks=%u max_ge=%lld max_te=%lld\n",
                       cycle_, updates, run.trace.held, run.trace.kg, run.trace.ks,
                       static_cast<long long>(gmax), static_cast<long long>(tmax));
+          residual("TRACE residual", run.result);
         }
       }
       coef_.post_result(run.result, run.trace.gs_update && (loop_en() & 6u) != 0);
@@ -299,6 +396,10 @@ class Loop {
   bool engine_watch_ = false;
   tic::DpOut last_{};
   uint64_t cycle_ = 0;
+  std::unique_ptr<tic::AdcModel> quiet_;
+  bool pulsed_ = false;
+  unsigned ineligible_ = 0;
+  size_t records_seen_ = 0;
 };
 
 double spur_of(Loop& lp, const Options& o, double f0, const std::string& tag) {
@@ -344,6 +445,11 @@ int main(int argc, char** argv) {
     else if (a == "--data-w") o.data_w = std::stoi(next());
     else if (a == "--taps") o.diff_taps = std::stoi(next());
     else if (a == "--seed") o.seed = std::stoull(next());
+    else if (a == "--adc-seed") o.adc_seed = std::stoull(next());
+    else if (a == "--phase") o.phase = std::stod(next());
+    else if (a == "--pulsed") o.pulsed = true;
+    else if (a == "--pulse-offset") o.pulse_offset = std::stoull(next());
+    else if (a == "--quiet-drop") o.quiet_drop = true;
     else if (a == "--win-log2") o.win_log2 = std::stoul(next());
     else if (a == "--noise") std::sscanf(next().c_str(), "%lf,%lf", &o.noise_lo, &o.noise_hi);
     else if (a == "--tone") o.tone = std::stod(next());
@@ -364,21 +470,25 @@ int main(int argc, char** argv) {
     else if (a == "--out") o.out_dir = next();
     else if (a == "--spur") o.spur = next();
     else if (a == "--trace") o.trace = true;
+    else if (a == "--blocks") o.blocks = true;
     else {
       std::fprintf(stderr, "unknown option %s\n", a.c_str());
       return 2;
     }
   }
 
-  Loop lp(o);
+  Options adc_o = o;
+  if (o.adc_seed != 0) adc_o.seed = o.adc_seed;
+  Loop lp(adc_o);
   tic::AdcModel& adc = lp.adc();
   adc.randomize(64.0, 0.03, 0.005);
   const double amp = amplitude(o.data_w);
   if (o.tone > 0.0)
-    adc.add_tone(o.tone, amp, 0.3);
+    adc.add_tone(o.tone, amp, o.phase);
   else
     adc.add_noise_band(o.noise_lo, o.noise_hi, 0.25, o.tones);
   adc.commit();
+  if (o.pulsed) lp.pulse(o.seed + 1);
 
   lp.idle(4, false);
   uint32_t cfg = tic::kEstCfgReset;
@@ -404,7 +514,8 @@ int main(int argc, char** argv) {
   lp.write(TIC_REG_CTRL, TIC_MODE_TRACKING | TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN);
   const uint64_t start = lp.cycle();
   const uint64_t words = o.samples / kLanes;
-  while (lp.cycle() - start < words - kFftSamples / kLanes) lp.idle(1);
+  const uint64_t run = o.pulsed ? 2 * words : words - kFftSamples / kLanes;
+  while (lp.cycle() - start < run) lp.idle(1);
 
   const tic::SpectralPath& sp = lp.spectral();
   std::printf("RESULT %s num_ch=%d seed=%llu epochs=%u updates=%d results=%d used_now=%u dropped=%u "
@@ -420,6 +531,12 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(sp.drop_reason[4]),
               static_cast<unsigned long long>(sp.p_blocks_total), lp.loop().converged());
 
+  if (o.pulsed) {
+    lp.stop_pulses();
+    lp.write(TIC_REG_CTRL, TIC_MODE_FROZEN | TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN);
+    lp.idle(64);
+  }
+  if (o.trace) lp.residual("TRACE final");
   if (o.tone > 0.0) {
     const double s = spur_of(lp, o, o.tone, "own");
     std::printf("SPUR %s tone=%.6f spur_dbfs=%.2f\n", o.name.c_str(), o.tone, s);

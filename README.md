@@ -200,8 +200,58 @@ spectrum buffers and weights are flip-flops, alone holds 154,274.
     at seeds 2 to 6. A hold on coherent mirror bins was specified and built,
     held ordinary tones in the integer arithmetic, and was removed.
   - At (16, 14, 23) two of four drawn tones (0.0571 and 0.2451 fs) reach only
-    -68.9 and -63.7 dBFS, and `converge_pulsed` leaves -31.2 dBFS. Neither
-    was investigated.
+    -68.9 and -63.7 dBFS. Twice each frequency lies 5.5 and 5.0 bins from the
+    shift of a mode (mode 2 and mode 8). The pair of that mode which starts on
+    the tone's negative-frequency main lobe ends 5 to 6 bins from the tone, in
+    the first sidelobes of the Blackman window, where `P` stays below the
+    level that zeroes the weight. A tone coherent over 65,536 samples moves by
+    an odd number of half cycles between captures, so its product with its own
+    sidelobe has the same phase in every block and biases the mode, and the
+    loop settles where the biased estimate is zero. The bit-exact closed loop
+    (`--tone 0.0571441650390625 --adc-seed 57144164 --phase 0.4`, and the same
+    for 0.2451324462890625 with seed 245132447) gives -69.1 and -63.9 dBFS,
+    with every mode solved at every one of 22 updates and a residual of about
+    380 ppm of gain and 0.0011 sample period of skew in mode 2 for the first
+    tone and 0.00046 sample period of skew in mode 8 for the second. Detuning
+    either tone by a quarter cycle per capture (0.25 / 32768 fs), which makes
+    the product alternate in sign, gives -88.8 and -94.3 dBFS. The default
+    build gives -71.7 and -63.7 dBFS on the same two tones and the small build
+    -64.3 dBFS on 0.2451 fs, so the miss is not specific to NUM_CH 16.
+    `make -C dv/modelrun bias` builds `tone_bias`, which runs one epoch on an
+    ideal converter. Over 378 coherent tones from 0.02 to 0.40 fs it finds a bias
+    above -80 dBFS for 95 tones at NUM_CH 16 and 48 at NUM_CH 8, every one
+    with twice the tone within 7 bins of a mode shift, that is within about
+    0.007 fs of a multiple of fs / (2 NUM_CH). The blind bands that
+    `random_tone` skips are 0.002 fs wide. The weights remove the tone's own
+    product only in the main lobe (estimator, section Normalisation and hold).
+    The four-term Blackman-Harris window (`make -C dv/modelrun bh4`) lowers
+    the count to 56 and 27. In the closed loop it takes the two tones to -95.0
+    and -91.8 dBFS at (16, 14, 23) and to -88.5 and -93.2 dBFS at (8, 12, 15),
+    takes 0.2451 fs to -85.7 dBFS at (4, 10, 7), and moves the noise cases
+    tried (four wide and six narrow bands at each build) by -3.4 to +4.2 dB
+    without taking any across -72 dBFS. In the RTL it changes only the window
+    table of `tic_est_fft`.
+  - `converge_pulsed` leaves -31.2 dBFS at (16, 14, 23). A capture that holds
+    a burst edge passes every drop rule, because the qualifier judges the
+    256-word block around it. The edge spreads the tone over every bin, so the
+    upper bin of each pair holds the tone's own spread beside its image, and
+    the fit reads it as a mismatch of 1% to 12% of gain and up to 0.2 sample
+    period of skew. Those bins have a small `P` and large weights, so the
+    block can carry up to six times the S0 of a clean block, and one such
+    block in the last epoch before the measurement is enough. The result
+    depends on where the bursts fall against the captures. With the pulse
+    phase moved by -2 to 2,800 cycles (`--pulsed --pulse-offset`) the closed
+    loop gives -37.0 to -80.7 dBFS over 12 phases at (16, 14, 23), -39.4 to
+    -87.5 over 8 at (8, 12, 15) and -38.1 to -86.4 over 4 at (4, 10, 7), so
+    the passes at the two smaller builds are a matter of phase. Dropping a
+    block when one of the four qualifier sub-blocks of its capture is quiet by
+    the POW_MIN test, as a word-level reason that also keeps it out of `P`
+    (`--quiet-drop`), gives -74.2 to -88.1, -78.6 to -91.4 and -80.8 to -87.2
+    dBFS on the same phases, and leaves a continuous tone and eight noise
+    cases unchanged. The worst of these is the offset line at fs/16. In the
+    RTL `tic_qual_sub` would pass its quiet flag with each sub-block verdict,
+    and `tic_est_ctrl` would OR the flags of the four sub-blocks of a capture
+    into the block's first drop reason.
 - The study's choice of one block per 1,024 word slots is not built, because
   it needs twice the transform and cross-spectral rate. The block has its
   choice at 2,048 slots (MASK 2, EST_LOG2 and EST_COLD_LOG2 4, N_COLD 6),
