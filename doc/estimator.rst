@@ -497,8 +497,8 @@ values in the first column. The second column is its choice at 1,024 slots.
      - Blackman
      - Blackman
 
-The worst figures of the study at 2,048 slots over the three seeds, as own
-spur, worst probe over 0.02 to 0.40 fs (all dBFS):
+The worst figures of the study at 2,048 slots over the three seeds with the
+Blackman window, as own spur, worst probe over 0.02 to 0.40 fs (all dBFS):
 
 .. list-table::
    :header-rows: 1
@@ -548,6 +548,48 @@ and -40.3 dBFS, because its double-precision weights never reach zero and the
 tone's own product enters the fit. The bit-exact closed loop of the block's
 arithmetic (``make -C dv/modelrun``, (8, 12, 15), seed 1) takes exact fs/16,
 3 fs/16 and 5 fs/16 to -88.6, -89.9 and -89.7 dBFS.
+
+``make study SET=taper BUILDS=1`` runs the four-term Blackman-Harris window of
+the block against the Blackman window at (8, 12, 15), seeds 1 to 3, and gives
+these worst figures, as above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Four-term Blackman-Harris
+     - Blackman
+   * - noise over the four wide bands
+     - -72.3, -72.3
+     - -70.9, -70.9
+   * - noise fs/16 wide, 0.05 to 0.37 fs
+     - -78.7, -71.1
+     - -81.3, -71.4
+   * - noise fs/64 wide
+     - -81.5, -72.5
+     - -81.6, -72.0
+   * - noise fs/256 wide
+     - -83.9, -72.6
+     - -83.9, -73.1
+   * - tones drawn over the band
+     - -90.7, -83.3
+     - -90.9, -83.4
+   * - tones whose images share bins
+     - -37.4
+     - -76.5
+   * - drift, tone at 0.40 fs
+     - -68.6
+     - -68.7
+   * - drift, noise over 0.02 to 0.40 fs
+     - -60.5
+     - -61.0
+
+With the four-term window a single case moves by -5.0 to +2.8 dB, except exact
+fs/16 at seed 1, which goes from -78.8 to -37.4 dBFS. The Blackman column does
+not reproduce the table above on the tones whose images share bins (-76.5
+against -36.8 dBFS), and the difference was not traced. The study's own
+weights never reach zero, so it does not show the bias of coherent tones that
+decided the window.
 
 Units
 -----

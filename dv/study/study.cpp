@@ -257,6 +257,7 @@ sp::Config chosen() {
   c.kg = c.ks = 1;
   c.ko = 8;
   c.ko_ramp = true;
+  c.window = sp::kBlackmanHarris;
   return c;
 }
 
@@ -322,6 +323,12 @@ std::vector<Candidate> candidates(const std::string& set) {
     }
     return out;
   }
+  if (set == "taper") {
+    c = base;
+    c.window = sp::kBlackman;
+    add("blackman", c);
+    return out;
+  }
   if (set == "spectral") {
     for (int m : {3, 4}) {
       c = base;
@@ -339,8 +346,8 @@ std::vector<Candidate> candidates(const std::string& set) {
       add("hold" + std::to_string(h), c);
     }
     c = base;
-    c.window = sp::kBlackmanHarris;
-    add("bharris", c);
+    c.window = sp::kBlackman;
+    add("blackman", c);
     c = base;
     c.mirror_mask = true;
     add("mirrormask", c);
