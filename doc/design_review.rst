@@ -249,7 +249,7 @@ DR-13 concerns the qualifier and is fixed.
        At NUM_CH 8 and 16 such tones reach the spectral estimator, which sees
        every mode of their images except where they share bins (DR-20).
      - ``qual_sub_block_gating``, ``stats_snapshot``, ``est_exact_tones``
-       (perf, default build, seed 1: 3 fs/16 at -86.7 dBFS)
+       (perf, default build, seed 1: 3 fs/16 at -85.8 dBFS)
    * - DR-15 normaliser from a different w
      - An update normalised with a newer w than its sums were made with.
      - moderate, withdrawn with the whitened estimator
@@ -319,14 +319,26 @@ timeline, and its figures are in :doc:`estimator`.
      - serious, open
      - Neither a joint solve nor a hold. The weights are zero on every bin of
        a tone's main lobe, so the tone's own product stays out of the sums,
-       and half steps follow the cold epochs. Exact 3 fs/16 and 5 fs/16 meet
-       the target, but exact fs/16 stays at -59.9 dBFS at seed 1, and the
-       bit-exact closed loop gives -31 to -54 dBFS at seeds 2 to 6, because
-       modes 3 and 4 put their images on the same bins (known issue). A hold
+       and half steps follow the cold epochs. Exact fs/16, 3 fs/16 and 5 fs/16
+       meet the target at seed 1 (-75.5, -85.8 and -87.6 dBFS), but the
+       bit-exact closed loop (``closed_loop --tone 0.0625 --seed N``) gives
+       -31.6 to -83.8 dBFS for exact fs/16 at seeds 2 to 6, because modes 3
+       and 4 put their images on the same bins (known issue). A hold
        on coherent mirror bins held ordinary tones in the integer arithmetic
-       and was dropped.
+       and was dropped. A coherent tone within about 0.007 fs of a multiple
+       of fs / (2 NUM_CH) also biased a mode through its product with its own
+       first sidelobes in the Blackman window, so the window is now the
+       four-term Blackman-Harris. In the bit-exact closed loop
+       (``closed_loop --tone 0.2451324462890625 --adc-seed 245132447 --phase
+       0.4`` with the build's ``--num-ch``, ``--data-w`` and ``--taps``, and
+       the same for 0.0571441650390625 with seed 57144164) the tones at 0.2451
+       and 0.0571 fs go to -91.8 and -95.0 dBFS at (16, 14, 23) and to -93.2
+       and -88.5 dBFS at (8, 12, 15). ``tone_bias --scan`` finds 56 of 378
+       coherent tones biased above -80 dBFS at NUM_CH 16 and 27 at NUM_CH 8,
+       each with twice the tone within 3.6 bins of a mode shift.
      - ``est_exact_tones`` (perf, default build, seed 1), ``make -C
-       dv/modelrun``, ``est_hold_one_mode``
+       dv/modelrun``, ``make -C dv/modelrun bias``, ``est_hold_one_mode``,
+       ``est_grid_tones`` (perf, large build)
    * - DR-21 CONVERGED before gain and skew move
      - The offset loop settled in a few windows while gain and skew had not
        been updated once, so CONVERGED rose with images near -40 dBc.

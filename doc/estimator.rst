@@ -105,13 +105,19 @@ Window
 
 .. code-block:: text
 
-   win[n] = round(32767 * (0.42 - 0.5 cos(2 pi n / 512) + 0.08 cos(4 pi n / 512)))
+   win[n] = round(32767 * (0.35875 - 0.48829 cos(2 pi n / 512) + 0.14128 cos(4 pi n / 512)
+                                    - 0.01168 cos(6 pi n / 512)))
    x[n]   = (s[n] * win[n] + 2^11) >>> 12                  16 bits signed
 
-``win`` is the periodic Blackman window, rounded to nearest and clamped at 0,
-15 bits unsigned. It is a generated constant table, computed in double
-precision (``win[98]`` comes from 5,923.500027). ``x`` lies in
-``[-32767, 32759]``.
+``win`` is the periodic four-term Blackman-Harris window, rounded to nearest,
+15 bits unsigned. It runs from 2 at ``n = 0`` (1.97 before rounding) to 32,767
+at ``n = 256``. It is a generated constant table, computed in double
+precision. No value is a tie, and the nearest, ``win[42]`` and ``win[470]``,
+come from 204.499413. ``x`` lies in ``[-32767, 32759]``.
+
+The highest sidelobe of the window is 92 dB below its peak, which keeps a
+tone's own product out of the pairs beyond its main lobe (Normalisation and
+hold).
 
 Packing
 ~~~~~~~
@@ -370,10 +376,20 @@ held modes of the last run that ended an epoch are read in EST_HELD.
 A tone at an odd multiple of ``fs / (2 M)`` puts the images of two modes on one
 bin, and its own product ``conj(Y)^2`` falls on the pairs of the mode whose
 shift is twice the tone frequency. That product has the same phase in every
-block, so it would not average out. The weights keep it out of the sums: a bin
-whose ``P`` exceeds ``(2^16 - 1) F`` gets ``r = 0``, and every bin of a
-tone's main lobe does. No joint solve and no hold of the modes that share bins
+block, so it would not average out. The weights keep it out of the sums. A bin
+whose ``P`` exceeds ``(2^16 - 1) F`` gets ``r = 0``, and every bin within 2
+bins of a tone does. No joint solve and no hold of the modes that share bins
 is built (DR-20 of the design review).
+
+The same product reaches a mode whose shift lies a few bins from twice the
+tone frequency. The pair of that mode that starts on the tone's
+negative-frequency main lobe then ends 5 to 7 bins from the tone, where the
+weight is not zero. The first sidelobes of a Blackman window (-58 dB) hold
+enough of the tone there to bias the mode, and the loop settles on the biased
+estimate. The four-term Blackman-Harris window leaves at least 92 dB between
+the tone and those bins. A tone whose double frequency lies within about 4 bins
+of a mode shift still puts the edge of its main lobe on bins with a weight
+(DR-20).
 
 Mode estimates
 ~~~~~~~~~~~~~~
@@ -494,7 +510,7 @@ values in the first column. The second column is its choice at 1,024 slots.
      - 16, 6
      - 16, 6
    * - window
-     - Blackman
+     - four-term Blackman-Harris
      - Blackman
 
 The worst figures of the study at 2,048 slots over the three seeds with the
@@ -546,8 +562,9 @@ These exclude the offset lines, which belong to the offset loop. At
 the loop converged. The study's tones whose images share bins stay at -36.8
 and -40.3 dBFS, because its double-precision weights never reach zero and the
 tone's own product enters the fit. The bit-exact closed loop of the block's
-arithmetic (``make -C dv/modelrun``, (8, 12, 15), seed 1) takes exact fs/16,
-3 fs/16 and 5 fs/16 to -88.6, -89.9 and -89.7 dBFS.
+arithmetic (``closed_loop --tone 0.0625`` of ``make -C dv/modelrun``, and the
+same for 0.1875 and 0.3125, (8, 12, 15), seed 1) takes exact fs/16, 3 fs/16
+and 5 fs/16 to -74.5, -84.7 and -87.4 dBFS.
 
 ``make study SET=taper BUILDS=1`` runs the four-term Blackman-Harris window of
 the block against the Blackman window at (8, 12, 15), seeds 1 to 3, and gives
