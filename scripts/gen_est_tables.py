@@ -25,10 +25,12 @@ def round_away(value):
 
 
 def window():
+    # four-term blackman-harris, periodic
+    coefs = (0.35875, -0.48829, 0.14128, -0.01168)
     table = []
     for n in range(NB):
-        w = 0.42 - 0.5 * math.cos(2 * math.pi * n / NB) + 0.08 * math.cos(4 * math.pi * n / NB)
-        table.append(max(0, round_away(32767 * w)))
+        w = sum(a * math.cos(2 * math.pi * k * n / NB) for k, a in enumerate(coefs))
+        table.append(round_away(32767 * w))
     return table
 
 
@@ -79,7 +81,7 @@ def render_pkg():
         f"  localparam int EST_TW_W = {TW_W};",
         f"  localparam int EST_CS_W = {CS_W};",
         "",
-        render_array("EST_WIN", win, WIN_W, "EST_WIN_W", False, "periodic blackman window, 32767 full scale"),
+        render_array("EST_WIN", win, WIN_W, "EST_WIN_W", False, "periodic four-term blackman-harris window, 32767 full scale"),
         "",
         render_array("EST_WRE", wre, TW_W, "EST_TW_W", True, "real part of 2^15 exp(-j pi q / 256)"),
         "",
