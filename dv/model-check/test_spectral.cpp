@@ -194,14 +194,16 @@ bool case_tables() {
   }
 
   for (int n = 0; n < kNb; ++n) {
-    const double v = 32767.0 * (0.42 - 0.5 * std::cos(2 * kPi * n / 512) + 0.08 * std::cos(4 * kPi * n / 512));
+    const double v = 32767.0 * (0.35875 - 0.48829 * std::cos(2 * kPi * n / 512) +
+                                0.14128 * std::cos(4 * kPi * n / 512) - 0.01168 * std::cos(6 * kPi * n / 512));
     if (std::abs(std::abs(v - std::floor(v)) - 0.5) < 1e-6) error("window tie at %d", n);
-    if (window(n) < 0 || window(n) > 32767) error("win[%d] = %d", n, window(n));
+    if (std::abs(window(n) - v) > 0.5) error("win[%d] = %d against %.6f", n, window(n), v);
+    if (window(n) < 2 || window(n) > 32767) error("win[%d] = %d", n, window(n));
     if (n > 0 && window(n) != window(kNb - n)) error("window not symmetric at %d", n);
   }
-  if (window(0) != 0 || window(256) != 32767) error("win[0] %d, win[256] %d", window(0), window(256));
-  // 5,923.500027 before rounding, so a single-precision generator would get this one wrong
-  if (window(98) != 5924 || window(414) != 5924) error("win[98] %d, win[414] %d", window(98), window(414));
+  if (window(0) != 2 || window(256) != 32767) error("win[0] %d, win[256] %d", window(0), window(256));
+  // nearest to a tie, 204.499413 before rounding
+  if (window(42) != 204 || window(470) != 204) error("win[42] %d, win[470] %d", window(42), window(470));
 
   for (int q = 0; q < 256; ++q) {
     const double c = 32768.0 * std::cos(kPi * q / 256);

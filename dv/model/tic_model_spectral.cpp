@@ -63,17 +63,10 @@ struct Tables {
 
   Tables() {
     for (int n = 0; n < kNb; ++n) {
-#ifdef TIC_WINDOW_BH4
-      // four-term Blackman-Harris, a candidate that the block does not build
       const double v = 32767.0 * (0.35875 - 0.48829 * std::cos(2.0 * kPi * n / kNb) +
                                   0.14128 * std::cos(4.0 * kPi * n / kNb) -
                                   0.01168 * std::cos(6.0 * kPi * n / kNb));
-#else
-      const double v = 32767.0 * (0.42 - 0.5 * std::cos(2.0 * kPi * n / kNb) +
-                                  0.08 * std::cos(4.0 * kPi * n / kNb));
-#endif
-      const double r = std::round(v);
-      win[n] = r < 0.0 ? 0 : static_cast<int>(r);
+      win[n] = static_cast<int>(std::lround(v));
     }
     for (int q = 0; q < 256; ++q) {
       wre[q] = static_cast<int>(std::lround(32768.0 * std::cos(kPi * q / 256.0)));

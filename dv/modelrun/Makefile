@@ -6,7 +6,7 @@ SRCS := $(ROOT)/dv/modelrun/closed_loop.cpp $(ROOT)/dv/tb/adc_model.cpp \
   $(ROOT)/dv/model/tic_model_spectral.cpp
 HDRS := $(wildcard $(ROOT)/dv/model/*.h) $(ROOT)/include/tic_regs.h
 
-.PHONY: build bias bh4 clean
+.PHONY: build bias clean
 
 build: $(BUILD_DIR)/closed_loop
 
@@ -14,21 +14,12 @@ $(BUILD_DIR)/closed_loop: $(SRCS) $(HDRS)
 	@mkdir -p $(BUILD_DIR)
 	$(CXX) $(CXXFLAGS) -o $@ $(SRCS)
 
-# estimator bias on a coherent tone, and the closed loop with the four-term Blackman-Harris window
+# estimator bias on a coherent tone
 bias: $(BUILD_DIR)/tone_bias
-bh4: $(BUILD_DIR)/closed_loop_bh4 $(BUILD_DIR)/tone_bias_bh4
 
 $(BUILD_DIR)/tone_bias: $(ROOT)/dv/modelrun/tone_bias.cpp $(ROOT)/dv/model/tic_model_spectral.cpp $(HDRS)
 	@mkdir -p $(BUILD_DIR)
 	$(CXX) $(CXXFLAGS) -o $@ $(ROOT)/dv/modelrun/tone_bias.cpp $(ROOT)/dv/model/tic_model_spectral.cpp
-
-$(BUILD_DIR)/closed_loop_bh4: $(SRCS) $(HDRS)
-	@mkdir -p $(BUILD_DIR)
-	$(CXX) $(CXXFLAGS) -DTIC_WINDOW_BH4 -o $@ $(SRCS)
-
-$(BUILD_DIR)/tone_bias_bh4: $(ROOT)/dv/modelrun/tone_bias.cpp $(ROOT)/dv/model/tic_model_spectral.cpp $(HDRS)
-	@mkdir -p $(BUILD_DIR)
-	$(CXX) $(CXXFLAGS) -DTIC_WINDOW_BH4 -o $@ $(ROOT)/dv/modelrun/tone_bias.cpp $(ROOT)/dv/model/tic_model_spectral.cpp
 
 clean:
 	rm -rf $(BUILD_DIR)
