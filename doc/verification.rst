@@ -74,7 +74,7 @@ testbench that compares it with that model:
      - every bin and ``E`` of 17 kinds of block (noise at four levels,
        full-scale extremes, tones, DC, impulses, silence, small signals, a
        rounding tie, back-to-back blocks), the cycle budget, and the error
-       against a double FFT below 32 LSB of ``Y 2^E`` (worst seen 16.4)
+       against a double FFT below 32 LSB of ``Y 2^E`` (worst seen 16.9)
    * - ``dv/unit/est_xspec``
      - block sums and the ``q`` stream of random, extreme and realistic
        spectra and weights at ``NUM_CH`` 4, 8 and 16, back-to-back passes, the
