@@ -317,15 +317,18 @@ timeline, and its figures are in :doc:`estimator`.
      - A tone at exactly fs/16 at NUM_CH 8 puts the images of two modes on one
        bin, and separate solves with a full step flip the spur.
      - serious, open
-     - Neither a joint solve nor a hold. The weights are zero on every bin of
-       a tone's main lobe, so the tone's own product stays out of the sums,
+     - Neither a joint solve nor a hold. The weights are zero on every bin
+       within 2 bins of a tone, so the tone's own product stays out of the sums,
        and half steps follow the cold epochs. Exact fs/16, 3 fs/16 and 5 fs/16
        meet the target at seed 1 (-75.5, -85.8 and -87.6 dBFS), but the
        bit-exact closed loop (``closed_loop --tone 0.0625 --seed N``) gives
        -31.6 to -83.8 dBFS for exact fs/16 at seeds 2 to 6, because modes 3
-       and 4 put their images on the same bins (known issue). A hold
+       and 4 put their images on the same bins (known issue). At NUM_CH 16
+       fs/32, 3 fs/32 and 5 fs/32 reach only -55.3, -44.9 and -59.3 dBFS at
+       seed 1, against -64.4, -65.5 and -67.8 with the Blackman window, and
+       7 fs/32 to 11 fs/32 reach -79.1 to -92.6 dBFS. A hold
        on coherent mirror bins held ordinary tones in the integer arithmetic
-       and was dropped. A coherent tone within about 0.007 fs of a multiple
+       and was dropped. A coherent tone within about 0.0055 fs of a multiple
        of fs / (2 NUM_CH) also biased a mode through its product with its own
        first sidelobes in the Blackman window, so the window is now the
        four-term Blackman-Harris. In the bit-exact closed loop
@@ -333,10 +336,13 @@ timeline, and its figures are in :doc:`estimator`.
        0.4`` with the build's ``--num-ch``, ``--data-w`` and ``--taps``, and
        the same for 0.0571441650390625 with seed 57144164) the tones at 0.2451
        and 0.0571 fs go to -91.8 and -95.0 dBFS at (16, 14, 23) and to -93.2
-       and -88.5 dBFS at (8, 12, 15). ``tone_bias --scan`` finds 56 of 378
-       coherent tones biased above -80 dBFS at NUM_CH 16 and 27 at NUM_CH 8,
-       each with twice the tone within 3.6 bins of a mode shift.
-     - ``est_exact_tones`` (perf, default build, seed 1), ``make -C
+       and -88.5 dBFS at (8, 12, 15), from -63.9 to -71.7 dBFS with the
+       Blackman window, and ``est_grid_tones`` takes them to -94.7 and -97.4
+       dBFS on the RTL of (16, 14, 23). ``tone_bias --scan`` finds 56 of 378
+       coherent tones biased above -80 dBFS at NUM_CH 16 and 27 at NUM_CH 8
+       (95 and 48 with the Blackman window), each with twice the tone within
+       3.6 bins of a mode shift.
+     - ``est_exact_tones`` (perf, default and large builds, seed 1), ``make -C
        dv/modelrun``, ``make -C dv/modelrun bias``, ``est_hold_one_mode``,
        ``est_grid_tones`` (perf, large build)
    * - DR-21 CONVERGED before gain and skew move
