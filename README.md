@@ -101,7 +101,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | output against the double model, fixed coefficients | within 1 LSB | 1 LSB | `make test` (double_model) |
 | differentiator ripple at 15 taps, 0.02 to 0.40 fs | 0.699% | below 0.7% | `make coef` |
 | spectral path units against the bit-exact model | every bin, sum, weight, estimate and shadow write equal | bit-exact | `make test` (unit-est-fft, unit-est-xspec, unit-est-weight, unit-est-ctrl, unit-loop-solve, unit-loop-epoch) |
-| FFT against a double FFT, 25 seeds | at most 16.4 LSB of Y 2^E | below 32 LSB | `make -C dv/unit/est_fft test` |
+| FFT against a double FFT, 25 seeds | at most 16.9 LSB of Y 2^E | below 32 LSB | `make -C dv/unit/est_fft test` |
 | cycles: transform (start to last bin) | 1,392 | 1,500 | `make -C dv/unit/est_fft test` |
 | cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 1,142, 2,002, 1,850 | 2,040 | `make -C dv/unit/est_xspec test` |
 | cycles: weight forming, NUM_CH 4, 8, 16 | 4,943, 4,763, 4,403 | 6,000 | `make -C dv/unit/est_weight test` |
@@ -121,19 +121,22 @@ own spurs. Each row is one perf test, run as
 
 | Test | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
 |---|---|---|---|
-| `est_grid_wide`: 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -74.8, -81.9, -85.2, -88.1 | **-63.7**, -79.1, **-72.0**, **-63.0** | -78.0, -87.6, -82.6, -86.1 |
+| `est_grid_wide`: 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -74.1, -80.4, -85.1, -87.8 | **-63.2**, -78.7, **-72.0**, **-62.9** | -79.8, -86.0, -82.6, -86.8 |
 | `est_grid_fs16`: fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -89.8, -80.5, -92.0, -87.5, **-67.2** | -82.2, -75.5, -77.3, -78.4, **-66.2** | -77.5, -82.7, -91.2, -84.5, -79.1 |
 | `est_grid_fs64`: the same centres | -87.5, -93.2, -89.0, -91.5, **-38.0** | -83.0, -80.6, -83.7, -83.5, **-39.1** | -97.0, -95.2, -96.3, -94.2, **-42.3** |
 | `est_grid_fs256`: the same centres | -90.4, -89.7, -90.7, -88.6, -78.8 | -79.6, -81.0, -85.1, -81.0, -80.5 | -96.8, -95.9, -92.8, -91.3, -73.5 |
-| `est_grid_tones`: four tones drawn over the band | -94.0 to -96.7 | -84.2 to -89.5 | -93.5, **-68.9**, **-63.7**, -96.1 |
-| `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | **-59.9**, -86.7, -85.2 | not applicable | **-64.4**, **-65.5**, **-67.8**, -83.1, -83.7, -86.1 |
+| `est_grid_tones`: four tones drawn over the band | -92.3 to -94.2 | -85.8 to -89.3 | -94.9, -97.4, -94.7, -91.9 |
+| `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | -75.5, -85.8, -87.6 | not applicable | **-55.3**, **-44.9**, **-59.3**, -79.1, -83.5, -92.6 |
 | `converge_noise_cold`, worst probe over the band | -78.1 | **-69.0** | -84.1 |
 | `converge_pulsed` | -92.4 | -87.9 | **-31.2** |
 | `drift` (use case 3, target -66), worst over the ramp | -69.4 | -69.6 | -69.0 |
 
-The default column was measured before the model took the pass and forming
-lengths of MASK 2, on the same RTL, with the RTL equal to the model in every
-case. Seeds 2 and 3 of the grid were not run on the RTL.
+The rows `est_grid_wide`, `est_grid_tones` and `est_exact_tones` were
+measured with the four-term Blackman-Harris window, and the other rows with the
+Blackman window before it. The other rows of the default column were measured
+before the model took the pass and forming lengths of MASK 2, on the same RTL,
+with the RTL equal to the model in every case. Seeds 2 and 3 of the grid were
+not run on the RTL.
 
 `make study` runs the estimator in double precision on the block's timeline
 over the use case 2 grid at the three CI builds and three seeds;
@@ -193,44 +196,16 @@ spectrum buffers and weights are flip-flops, alone holds 154,274.
   - At (4, 10, 7) the 7-tap differentiator's ripple limits skew to the
     frequencies where the loop converged (-63 to -72 dBFS on wide bands,
     -69.0 for `converge_noise_cold`), as the study also found.
-  - Tones whose images share bins (exact fs/16 at NUM_CH 8, fs/32, 3 fs/32 and
-    5 fs/32 at NUM_CH 16) stay at -59.9 to -67.8 dBFS: neither a joint solve
-    nor a hold of the modes that share bins is built (DR-20). The bit-exact
-    closed loop (`make -C dv/modelrun`) gives -31 to -54 dBFS for exact fs/16
-    at seeds 2 to 6. A hold on coherent mirror bins was specified and built,
-    held ordinary tones in the integer arithmetic, and was removed.
-  - At (16, 14, 23) two of four drawn tones (0.0571 and 0.2451 fs) reach only
-    -68.9 and -63.7 dBFS. Twice each frequency lies 5.5 and 5.0 bins from the
-    shift of a mode (mode 2 and mode 8). The pair of that mode which starts on
-    the tone's negative-frequency main lobe ends 5 to 6 bins from the tone, in
-    the first sidelobes of the Blackman window, where `P` stays below the
-    level that zeroes the weight. A tone coherent over 65,536 samples moves by
-    an odd number of half cycles between captures, so its product with its own
-    sidelobe has the same phase in every block and biases the mode, and the
-    loop settles where the biased estimate is zero. The bit-exact closed loop
-    (`--tone 0.0571441650390625 --adc-seed 57144164 --phase 0.4`, and the same
-    for 0.2451324462890625 with seed 245132447) gives -69.1 and -63.9 dBFS,
-    with every mode solved at every one of 22 updates and a residual of about
-    380 ppm of gain and 0.0011 sample period of skew in mode 2 for the first
-    tone and 0.00046 sample period of skew in mode 8 for the second. Detuning
-    either tone by a quarter cycle per capture (0.25 / 32768 fs), which makes
-    the product alternate in sign, gives -88.8 and -94.3 dBFS. The default
-    build gives -71.7 and -63.7 dBFS on the same two tones and the small build
-    -64.3 dBFS on 0.2451 fs, so the miss is not specific to NUM_CH 16.
-    `make -C dv/modelrun bias` builds `tone_bias`, which runs one epoch on an
-    ideal converter. Over 378 coherent tones from 0.02 to 0.40 fs it finds a bias
-    above -80 dBFS for 95 tones at NUM_CH 16 and 48 at NUM_CH 8, every one
-    with twice the tone within 7 bins of a mode shift, that is within about
-    0.007 fs of a multiple of fs / (2 NUM_CH). The blind bands that
-    `random_tone` skips are 0.002 fs wide. The weights remove the tone's own
-    product only in the main lobe (estimator, section Normalisation and hold).
-    The four-term Blackman-Harris window (`make -C dv/modelrun bh4`) lowers
-    the count to 56 and 27. In the closed loop it takes the two tones to -95.0
-    and -91.8 dBFS at (16, 14, 23) and to -88.5 and -93.2 dBFS at (8, 12, 15),
-    takes 0.2451 fs to -85.7 dBFS at (4, 10, 7), and moves the noise cases
-    tried (four wide and six narrow bands at each build) by -3.4 to +4.2 dB
-    without taking any across -72 dBFS. In the RTL it changes only the window
-    table of `tic_est_fft`.
+  - Tones whose images share bins stay below target at NUM_CH 16. With the
+    four-term Blackman-Harris window `est_exact_tones` (perf, large build)
+    gives -55.3, -44.9 and -59.3 dBFS for fs/32, 3 fs/32 and 5 fs/32, against
+    -64.4, -65.5 and -67.8 with the Blackman window. Exact fs/16 at NUM_CH 8
+    reaches -75.5 dBFS at seed 1 (`est_exact_tones`, default build), but the
+    bit-exact closed loop (`closed_loop --tone 0.0625 --seed N` of
+    `make -C dv/modelrun`) gives -74.5 dBFS at seed 1 and -31.6 to -83.8 dBFS
+    at seeds 2 to 6. Neither a joint solve nor a hold of the modes that share
+    bins is built (DR-20). A hold on coherent mirror bins was specified and
+    built, held ordinary tones in the integer arithmetic, and was removed.
   - `converge_pulsed` leaves -31.2 dBFS at (16, 14, 23). A capture that holds
     a burst edge passes every drop rule, because the qualifier judges the
     256-word block around it. The edge spreads the tone over every bin, so the
@@ -251,12 +226,37 @@ spectrum buffers and weights are flip-flops, alone holds 154,274.
     cases unchanged. The worst of these is the offset line at fs/16. In the
     RTL `tic_qual_sub` would pass its quiet flag with each sub-block verdict,
     and `tic_est_ctrl` would OR the flags of the four sub-blocks of a capture
-    into the block's first drop reason.
+    into the block's first drop reason. These figures were taken with the
+    Blackman window.
+- A coherent tone within about 0.0035 fs of a multiple of fs / (2 NUM_CH)
+  can still bias a mode, because twice its frequency then lies within 3.6
+  bins of a mode shift and the edge of its main lobe falls on bins with a
+  weight. `make -C dv/modelrun bias` builds `tone_bias`, which runs one
+  epoch on an ideal converter. Over 378 coherent tones from 0.02 to 0.40 fs
+  (`tone_bias --scan --num-ch 16`, and `--num-ch 8`) it finds a bias above
+  -80 dBFS for 56 tones at NUM_CH 16 and 27 at NUM_CH 8. With the Blackman
+  window it found 95 and 48, up to 0.0055 fs from such a multiple, because
+  the window's first sidelobes kept the tone's own product in pairs 5 to 7
+  bins from the tone (estimator, section Normalisation and hold). Every
+  tone still biased lies inside the 0.004 fs that `random_tone` keeps clear
+  of these multiples. The two drawn tones that missed at (16, 14, 23) with
+  the Blackman window now pass in `est_grid_tones` (-97.4 dBFS at 0.0571 fs
+  and -94.7 at 0.2451 fs). In the bit-exact closed loop
+  (`closed_loop --tone 0.0571441650390625 --adc-seed 57144164 --phase 0.4`,
+  and 0.2451324462890625 with seed 245132447, with the build's
+  `--num-ch`, `--data-w` and `--taps`) they go from -69.1 and -63.9 to
+  -95.0 and -91.8 dBFS at (16, 14, 23) and from -71.7 and -63.7 to -88.5
+  and -93.2 at (8, 12, 15), and 0.2451 fs from -64.3 to -85.7 at
+  (4, 10, 7). On the nine noise bands of `make -C dv/modelrun grid`
+  (NUM_CH 8, seed 1) the worst probe moves by -2.0 to +2.4 dB against the
+  Blackman window, and none crosses -72 dBFS.
 - The study's choice of one block per 1,024 word slots is not built, because
   it needs twice the transform and cross-spectral rate. The block has its
   choice at 2,048 slots (MASK 2, EST_LOG2 and EST_COLD_LOG2 4, N_COLD 6),
-  with which the study still misses on the whole band at (8, 12, 15) (-72.0
-  dBFS) and on drift with noise (-60.5 against -66).
+  with which the study still misses on drift with noise at (8, 12, 15)
+  (-60.5 against -66 dBFS) and is within 0.3 dB of the target on the whole
+  band (-72.3 dBFS), both with the four-term Blackman-Harris window
+  (`make study SET=taper BUILDS=1`).
 - Two tones whose difference or sum is fs/NUM_CH bias gain and skew, and no
   blind test catches them: `est_two_tone_on_mode` leaves -47.0 (difference)
   and -34.1 dBFS (sum) at the default build, -50.9 and -25.4 at the small
