@@ -6,13 +6,20 @@ SRCS := $(ROOT)/dv/modelrun/closed_loop.cpp $(ROOT)/dv/tb/adc_model.cpp \
   $(ROOT)/dv/model/tic_model_spectral.cpp
 HDRS := $(wildcard $(ROOT)/dv/model/*.h) $(ROOT)/include/tic_regs.h
 
-.PHONY: build clean
+.PHONY: build bias clean
 
 build: $(BUILD_DIR)/closed_loop
 
 $(BUILD_DIR)/closed_loop: $(SRCS) $(HDRS)
 	@mkdir -p $(BUILD_DIR)
 	$(CXX) $(CXXFLAGS) -o $@ $(SRCS)
+
+# estimator bias on a coherent tone
+bias: $(BUILD_DIR)/tone_bias
+
+$(BUILD_DIR)/tone_bias: $(ROOT)/dv/modelrun/tone_bias.cpp $(ROOT)/dv/model/tic_model_spectral.cpp $(HDRS)
+	@mkdir -p $(BUILD_DIR)
+	$(CXX) $(CXXFLAGS) -o $@ $(ROOT)/dv/modelrun/tone_bias.cpp $(ROOT)/dv/model/tic_model_spectral.cpp
 
 clean:
 	rm -rf $(BUILD_DIR)
