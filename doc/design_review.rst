@@ -305,14 +305,20 @@ timeline, and its figures are in :doc:`estimator`.
        fell before the verdict of the window it followed and every block was
        dropped at the shortest windows. The study prefers one block per 1,024
        slots, which is not built (known issue). A capture is dropped for
-       invalid-gated, bypass and overrange words only. On the 0.37 fs band
+       invalid-gated, bypass and overrange words and for a quiet sub-block,
+       never for a tone-gated word. On the 0.37 fs band
        the bit-exact closed loop (``closed_loop --noise
        0.3621875,0.3778125`` of ``make -C dv/modelrun``, seed 1) then ends 17
        epochs with 16 updates at the default build, and the worst spur is
        the offset line at 3 fs/8 at -60.3 dBFS, where the images stood at
-       -38.9 dBFS before.
+       -38.9 dBFS before. ``converge_pulsed`` left -31.2 dBFS at the large
+       build, because a capture that held a burst edge passed the qualifier
+       block around it and its spread read as a mismatch of up to 12% of
+       gain. The quiet sub-block drop keeps such captures out of the fit and
+       of ``P``.
      - ``make study``, ``est_grid_*`` (perf, default build, seed 1),
-       ``est_short_window_runs``, ``est_drop_rules``
+       ``est_short_window_runs``, ``est_drop_rules``, ``converge_pulsed``
+       (perf)
    * - DR-19 epoch sums across a swap
      - An epoch of one long window folded the window measured under the old
        set after its own update, and a full step oscillated.

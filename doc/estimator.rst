@@ -69,6 +69,9 @@ EST_DROP, when any of these holds:
 * one of its 32 words was invalid-gated by the word gate of the statistics
   (:doc:`microarchitecture`), is a bypass word, or carries an overrange flag
   in any lane;
+* one of the four qualifier sub-blocks of its capture is quiet, that is
+  ``L^2 < POW_MIN * 2^14`` in the sub-block test (:doc:`microarchitecture`,
+  qualifier);
 * the qualifier block that holds it fails any of the qualifier's block tests
   (:doc:`microarchitecture`, qualifier);
 * its completion falls after a window end and no later than the verdict of
@@ -87,13 +90,19 @@ bins, and a block that a tone leaves blind still fails its qualifier block.
 Noise near 3 fs/8 can tone-gate most words, and dropping on them would leave
 too few blocks to end an epoch.
 
+A quiet sub-block drops its block because the capture then holds the edge of
+a burst, which the qualifier cannot see in a 256-word block that holds plenty
+of signal. The edge spreads a tone over every bin, the fit reads the spread in
+the upper bin of each pair as an image, and the small ``P`` of those bins gives
+them large weights.
+
 Otherwise the block is used, and in every epoch after the first its
 cross-spectral sums are added to the window sums. A block is attributed to the
 window in which it completes.
 
 ``P`` only weights the fit, so it takes blocks on a simpler rule. A block adds
 ``|Y(f)|^2`` to ``P`` during its cross-spectral pass when none of the first
-two drop reasons holds, whatever happens to it later. The first epoch counts
+three drop reasons holds, whatever happens to it later. The first epoch counts
 the blocks added to ``P``.
 
 Transform
@@ -615,6 +624,10 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
      - 1 each
      - the word is not invalid-gated (tone-gated words are taken), carries
        the bypass flag, is valid with an overrange flag
+   * - ``i_quiet``
+     - in
+     - 1
+     - the word's own qualifier sub-block is quiet
    * - ``i_restart``
      - in
      - 1

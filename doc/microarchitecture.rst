@@ -222,8 +222,8 @@ built from ``tic_est_ctrl``, ``tic_est_fft``, ``tic_est_xspec`` and
 register stage that feeds the products of the sums above, with the word's
 control registered once more so that both arrive together: the window start,
 whether the word passed the invalid part of the word gate, the bypass flag,
-whether a valid word carries an overrange flag in any lane, and the restart
-flag. A tone-gated word is passed on as taken (:doc:`estimator`). The restart
+whether a valid word carries an overrange flag in any lane, the quiet flag of
+the word's own sub-block, and the restart flag. A tone-gated word is passed on as taken (:doc:`estimator`). The restart
 flag is the ``restart`` bit of the word tag, which ``tic_coef`` sets on the
 first word of a window whose swap took a loop result with a gain or skew
 update, or applied an override. The block verdicts of ``tic_qual`` reach the
@@ -277,6 +277,7 @@ blocks and windows. A word slot is accepted if it is neither. Because whole
 words are gated, every channel keeps the same sample count. A tone-gated word
 is left out of every sum and of the accepted count that MIN_FILL checks, but
 only invalid-gated words count towards GATE_MAX and drop an estimator capture.
+A capture is also dropped for a word whose own sub-block is quiet (below).
 Tone gating is not a freeze event in itself, while a window that fails
 MIN_FILL because of it is one, like any other fill failure.
 
@@ -318,7 +319,11 @@ sub-block trips when
 with the TONE_TH and POW_MIN sampled for the block that holds the sub-block.
 The first condition keeps a quiet sub-block, whose few LSB of offset would
 otherwise read as a DC-class tone, out of the tone tests, so silence is still
-judged by the block's silence test. The alternating test trips only at
+judged by the block's silence test. A sub-block that fails the first
+condition is quiet. ``tic_qual_sub`` passes the quiet flag of the gated word's
+own sub-block to ``tic_stats`` on ``o_quiet``, in the cycle of the word gate,
+and the estimator drops a capture that holds such a word (:doc:`estimator`).
+The alternating test trips only at
 ``NUM_CH`` 4, like the block test. The sum of
 magnitudes replaces the power because it needs no multiplier per lane, and
 ``L^2 / NUM_CH`` never exceeds ``128 / NUM_CH`` times the sum of ``s^2``, so a
@@ -364,7 +369,7 @@ registered at the end of its cycle.
    * - ``t + 5``
      - MS, AS and the bound
    * - ``t + 6``
-     - tone tests, the verdict and the gate history
+     - tone tests, the verdict, the gate history and the quiet flag
 
 The accumulators take the next sub-block's first word at the end of ``t + 3``,
 which is why the upper half is copied. The squares share ``NUM_CH`` squarers

@@ -83,7 +83,7 @@ testbench that compares it with that model:
      - ``P`` and the weights for random, saturating, zero and one-bin power,
        forms in a row, exact quotients, the forming time
    * - ``dv/unit/est_ctrl``
-     - captures, every drop reason, folds and their saturation, epoch ends at
+     - captures, every drop reason (quiet sub-blocks included), folds and their saturation, epoch ends at
        short and long windows, the first epoch and the pauses, against a
        word-slot reference in the testbench
    * - ``dv/unit/loop_solve``
@@ -436,7 +436,10 @@ changes. They are compiled only into the coverage builds.
    * - ``cp_est_drop_gated``
      - ``tic_est_ctrl``
      - a block completes and is dropped only because one of its words was
-       invalid-gated, a bypass word or overrange
+       invalid-gated, a bypass word, overrange or in a quiet sub-block
+   * - ``cp_est_capture_quiet``
+     - ``tic_est_ctrl``
+     - a capture word is refused only because its sub-block is quiet
    * - ``cp_est_drop_blind``
      - ``tic_est_ctrl``
      - a block completes and is dropped only because its qualifier block
