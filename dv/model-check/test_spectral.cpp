@@ -905,6 +905,7 @@ struct Script {
   uint64_t tone_slot = UINT64_MAX;       // a word the gate refuses for a tone
   uint64_t bypass_slot = UINT64_MAX;     // a bypass word
   uint64_t ovr_slot = UINT64_MAX;        // a word with an overrange flag
+  uint64_t quiet_sub = UINT64_MAX;       // a sub-block of 8 slots below POW_MIN
   uint64_t blind_block = UINT64_MAX;     // a qualifier block that fails
   uint64_t restart_window = UINT64_MAX;  // window whose start is a restart
   uint64_t ineligible_window = UINT64_MAX;
@@ -913,7 +914,7 @@ struct Script {
 uint64_t qual_len(const Script& sc) { return 16 * static_cast<uint64_t>(sc.num_ch); }
 
 bool bad_word(const Script& sc, uint64_t t) {
-  return t == sc.reject_slot || t == sc.bypass_slot || t == sc.ovr_slot;
+  return t == sc.reject_slot || t == sc.bypass_slot || t == sc.ovr_slot || t / 8 == sc.quiet_sub;
 }
 
 tic::StatsEvent word_at(const Script& sc, uint64_t t) {
@@ -924,6 +925,7 @@ tic::StatsEvent word_at(const Script& sc, uint64_t t) {
   e.valid = true;
   e.accepted = t != sc.reject_slot && t != sc.tone_slot;
   e.tone_gated = t == sc.tone_slot;
+  e.quiet = t / 8 == sc.quiet_sub;
   e.bypass = t == sc.bypass_slot;
   e.ovr = t == sc.ovr_slot ? 0x0100 : 0;
   for (int l = 0; l < 16; ++l) e.s[l] = static_cast<int16_t>(sample_at(t, l));
@@ -1219,6 +1221,33 @@ bool case_path_drops() {
   return path_case(sc, 400000, "drops");
 }
 
+// a quiet sub-block inside a capture drops it as gated and keeps it out of P, one just
+// before a capture drops nothing
+bool case_path_quiet_sub() {
+  bool ok = true;
+  for (uint64_t sub : {(7 * 2048 + 512) / 8 + 2, (7 * 2048 + 512) / 8 - 1}) {
+    Script sc;
+    sc.quiet_sub = sub;
+    tic::SpectralPath sp(sc.num_ch);
+    sp.keep_records = true;
+    const std::vector<Verdict> verdicts = run_path(sc, 200000, sp);
+    ok &= check_path(sc, 200000, sp, verdicts);
+    const bool inside = sub * 8 >= 7 * 2048 + 512;
+    const uint64_t want = inside ? 1 : 0;
+    if (sp.gate_cause[3] != want || sp.drop_reason[tic::SpectralPath::kDropGated] != want) {
+      error("quiet sub-block %llu: %llu quiet drops, %llu gated, expected %llu",
+            static_cast<unsigned long long>(sub), static_cast<unsigned long long>(sp.gate_cause[3]),
+            static_cast<unsigned long long>(sp.drop_reason[tic::SpectralPath::kDropGated]),
+            static_cast<unsigned long long>(want));
+      ok = false;
+    }
+    std::printf("  sub-block %s the capture at %d: %llu dropped as quiet\n",
+                inside ? "inside" : "before", 7 * 2048 + 512,
+                static_cast<unsigned long long>(sp.gate_cause[3]));
+  }
+  return ok && errors == 0;
+}
+
 // the shortest windows at NUM_CH 4 and 8: every completion lands after the verdict
 bool case_path_short_windows() {
   bool ok = true;
@@ -1255,6 +1284,7 @@ int main(int argc, char** argv) {
       {"recover_ch16", case_recover_16},
       {"path_plain", case_path_plain},
       {"path_drops", case_path_drops},
+      {"path_quiet_sub", case_path_quiet_sub},
       {"path_short_windows", case_path_short_windows},
   };
   int passed = 0;

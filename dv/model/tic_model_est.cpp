@@ -184,14 +184,17 @@ void StatsModel::close_sub_block() {
   v.index = sub_index_;
   const QualCfg& cfg = block_cfgs_.back();
   const unsigned tones = sub_block_tones(sub_s_, sub_alt_, sub_mag_, cfg.tone_th);
-  if (sub_block_quiet(sub_mag_, cfg.pow_min))
+  v.quiet = sub_block_quiet(sub_mag_, cfg.pow_min);
+  if (v.quiet)
     v.floored = tones;
   else
     v.reasons = tones;
   sub_blocks.push_back(v);
   sub_trips_.push_back(v.reasons);
+  sub_quiets_.push_back(v.quiet);
   while (sub_trips_.size() > 64) {
     sub_trips_.pop_front();
+    sub_quiets_.pop_front();
     ++sub_base_;
   }
   ++sub_index_;
@@ -205,6 +208,11 @@ void StatsModel::close_sub_block() {
 unsigned StatsModel::sub_reasons(uint64_t sub) const {
   if (sub < sub_base_ || sub >= sub_base_ + sub_trips_.size()) return 0;
   return sub_trips_[sub - sub_base_];
+}
+
+bool StatsModel::sub_quiet(uint64_t sub) const {
+  if (sub < sub_base_ || sub >= sub_base_ + sub_quiets_.size()) return false;
+  return sub_quiets_[sub - sub_base_];
 }
 
 void StatsModel::process(const Slot& prev, const Slot& cur, const Slot& next) {
@@ -248,6 +256,7 @@ void StatsModel::process(const Slot& prev, const Slot& cur, const Slot& next) {
     ev.valid = word.valid;
     ev.accepted = accept;
     ev.tone_gated = all_valid && tone;
+    ev.quiet = sub_quiet(cur.sub);
     ev.bypass = word.bypass;
     ev.ovr = word.ovr;
     for (int lane = 0; lane < est::kLanes; ++lane)
@@ -711,6 +720,7 @@ void SpectralPath::rest_phase(const StatsEvent& e) {
     if (!e.accepted && !e.tone_gated) b.gate_cause |= 1u;
     if (e.bypass) b.gate_cause |= 2u;
     if (e.ovr != 0) b.gate_cause |= 4u;
+    if (e.quiet) b.gate_cause |= 8u;
     if (b.gate_cause != 0) b.gated = true;
     if (w == 0) b.qblock = e.block;
   }
@@ -752,7 +762,7 @@ void SpectralPath::complete(Block& b) {
   }
   if (first >= 0) {
     ++drop_reason[first];
-    for (int i = 0; i < 3; ++i)
+    for (int i = 0; i < 4; ++i)
       if (first == kDropGated && (b.gate_cause >> i & 1u)) ++gate_cause[i];
     if (dropped_ != 0xFFFFFFFFu) ++dropped_;
   } else if (!first_epoch_ && b.rec.pass_run) {

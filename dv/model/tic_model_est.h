@@ -118,6 +118,7 @@ struct StatsEvent {
   bool valid = false;
   bool accepted = false;
   bool tone_gated = false;  // valid, refused only for a tone
+  bool quiet = false;       // the word's own sub-block is below POW_MIN
   bool bypass = false;
   uint16_t ovr = 0;
   int16_t s[est::kLanes] = {};
@@ -127,6 +128,7 @@ struct SubBlockVerdict {
   uint64_t index = 0;  // sub-blocks since reset
   unsigned reasons = 0;
   unsigned floored = 0;  // tone reasons that the power floor kept out
+  bool quiet = false;
 };
 
 struct Snapshot {
@@ -224,6 +226,7 @@ class StatsModel {
   void close_block();
   void add_block(const BlockVerdict& b);
   unsigned sub_reasons(uint64_t sub) const;
+  bool sub_quiet(uint64_t sub) const;
 
   int num_ch_;
   int ch_log2_;
@@ -238,6 +241,7 @@ class StatsModel {
   int64_t sub_mag_ = 0;
   uint64_t sub_base_ = 0;           // index of sub_trips_[0]
   std::deque<unsigned> sub_trips_;  // reasons of the closed sub-blocks
+  std::deque<bool> sub_quiets_;
 
   // words waiting for the verdict of the sub-block after their own
   std::deque<Slot> pending_;
@@ -441,8 +445,8 @@ class SpectralPath {
 
   // drops by reason, first reason that holds in the order above
   uint64_t drop_reason[5] = {};
-  // gated drops by the words' cause: invalid-gated, bypass, overrange
-  uint64_t gate_cause[3] = {};
+  // gated drops by the words' cause: invalid-gated, bypass, overrange, quiet sub-block
+  uint64_t gate_cause[4] = {};
   uint64_t completions = 0;
   uint64_t p_blocks_total = 0;
 

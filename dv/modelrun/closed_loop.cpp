@@ -484,10 +484,11 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(sp.p_blocks_total), lp.loop().converged());
 
   const Loop::Counts& n = lp.counts;
-  std::printf("DROPS %s gated_invalid=%llu gated_bypass=%llu gated_overrange=%llu\n",
+  std::printf("DROPS %s gated_invalid=%llu gated_bypass=%llu gated_overrange=%llu gated_quiet=%llu\n",
               o.name.c_str(), static_cast<unsigned long long>(sp.gate_cause[0]),
               static_cast<unsigned long long>(sp.gate_cause[1]),
-              static_cast<unsigned long long>(sp.gate_cause[2]));
+              static_cast<unsigned long long>(sp.gate_cause[2]),
+              static_cast<unsigned long long>(sp.gate_cause[3]));
   std::printf("QUAL %s sub_blocks=%llu sub_dc=%llu sub_alt=%llu sub_floored=%llu blocks=%llu "
               "blocks_pass=%llu",
               o.name.c_str(), static_cast<unsigned long long>(n.sub_blocks),
