@@ -22,6 +22,7 @@ module tic_est_ctrl
     input  logic                                           i_accept,
     input  logic                                           i_bypass,
     input  logic                                           i_ovr,
+    input  logic                                           i_quiet,
     input  logic                                           i_restart,
     input  logic                                           i_blk_verdict_valid,
     input  logic                                           i_blk_pass,
@@ -126,7 +127,7 @@ module tic_est_ctrl
   period_t pass_ent;
   period_t done_ent;
 
-  assign word_ok       = i_accept & ~i_bypass & ~i_ovr;
+  assign word_ok       = i_accept & ~i_bypass & ~i_ovr & ~i_quiet;
   assign period_start  = live & (count == '0);
   assign cap_start     = period_start & ~paused & ~epoch_end;
   assign cap_on        = period_start ? cap_start : cap_on_r & (count < COUNT_W'(CAP_WORDS));

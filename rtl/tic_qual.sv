@@ -14,6 +14,7 @@ module tic_qual
     output logic      [     LANES-1:0]               o_ovr,
     output logic                                     o_accept,
     output logic                                     o_gate_invalid,
+    output logic                                     o_quiet,
     input  logic                                     i_blk_done,
     input  logic      [    NUM_CH-1:0][BLK_S1_W-1:0] i_blk_s1,
     input  logic      [    NUM_CH-1:0][BLK_S1_W-1:0] i_blk_alt,
@@ -171,6 +172,7 @@ module tic_qual
       .i_tone_th      (tone_th_word),
       .i_pow_min      (pow_min_word),
       .o_gate         (tone_gate),
+      .o_quiet        (o_quiet),
       .o_verdict_valid(sub_verdict_valid),
       .o_blk_reasons  (sub_blk_reasons)
   );

@@ -13,6 +13,7 @@ module tic_qual_sub
     input  logic [$bits(TONE_TH_RESET)-1:0]            i_tone_th,
     input  logic [$bits(POW_MIN_RESET)-1:0]            i_pow_min,
     output logic                                       o_gate,
+    output logic                                       o_quiet,
     output logic                                       o_verdict_valid,
     output logic [                BR_W-1:0]            o_blk_reasons
 );
@@ -301,6 +302,7 @@ module tic_qual_sub
   // which is exact for an integer MS
   logic [BR_W-1:0] reasons;
   logic [     2:0] trip_hist_r;
+  logic [     1:0] quiet_hist_r;
   logic [BR_W-1:0] sub_or_r;
 
   always_comb begin
@@ -312,13 +314,15 @@ module tic_qual_sub
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trip_hist_r     <= '0;
+      quiet_hist_r    <= '0;
       sub_or_r        <= '0;
       o_blk_reasons   <= '0;
       o_verdict_valid <= 1'b0;
     end else begin
       o_verdict_valid <= total_valid_r;
       if (total_valid_r) begin
-        trip_hist_r <= {trip_hist_r[1:0], |reasons};
+        trip_hist_r  <= {trip_hist_r[1:0], |reasons};
+        quiet_hist_r <= {quiet_hist_r[0], !loud_r};
         if (blk_last_r) begin
           sub_or_r      <= '0;
           o_blk_reasons <= sub_or_r | reasons;
@@ -329,7 +333,10 @@ module tic_qual_sub
     end
   end
 
-  assign o_gate = |trip_hist_r;
+  assign o_gate  = |trip_hist_r;
+
+  // the middle entry of the gate history is the gated word's own sub-block
+  assign o_quiet = quiet_hist_r[1];
 
 `ifndef SYNTHESIS
   localparam int RANGE_W = MS_W + CH_W + 1;

@@ -12,6 +12,7 @@ module tic_stats
     input  logic      [ WIN_LOG2_W-1:0]               i_win_log2,
     input  logic                                      i_accept,
     input  logic                                      i_gate_invalid,
+    input  logic                                      i_quiet,
     output logic                                      o_blk_done,
     output logic      [     NUM_CH-1:0][BLK_S1_W-1:0] o_blk_s1,
     output logic      [     NUM_CH-1:0][BLK_S1_W-1:0] o_blk_alt,
@@ -560,23 +561,27 @@ module tic_stats
   logic                      est_accept_r;
   logic                      est_bypass_r;
   logic                      est_ovr_r;
+  logic                      est_quiet_r;
   logic                      est_restart_r;
   logic [LANES-1:0][S_W-1:0] est_s;
 
   // a tone-gated word does not drop a capture, because the masked bins and the block verdict
-  // already keep a tone out of the estimate
+  // already keep a tone out of the estimate. A word of a quiet sub-block does, because a burst
+  // edge inside the capture would spread the tone over every bin.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       est_wstart_r  <= 1'b0;
       est_accept_r  <= 1'b0;
       est_bypass_r  <= 1'b0;
       est_ovr_r     <= 1'b0;
+      est_quiet_r   <= 1'b0;
       est_restart_r <= 1'b0;
     end else begin
       est_wstart_r  <= tag_r.wstart;
       est_accept_r  <= started & ~i_gate_invalid;
       est_bypass_r  <= tag_r.bypass;
       est_ovr_r     <= ctl_word.ovr;
+      est_quiet_r   <= started & i_quiet;
       est_restart_r <= tag_r.wstart & tag_r.restart;
     end
   end
@@ -625,6 +630,7 @@ module tic_stats
       .i_accept           (est_accept_r),
       .i_bypass           (est_bypass_r),
       .i_ovr              (est_ovr_r),
+      .i_quiet            (est_quiet_r),
       .i_restart          (est_restart_r),
       .i_blk_verdict_valid(i_blk_verdict_valid),
       .i_blk_pass         (i_blk_pass),

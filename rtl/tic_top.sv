@@ -82,6 +82,7 @@ module tic_top
   word_tag_t                                          q_tag;
   logic                                               accept;
   logic                                               gate_invalid;
+  logic                                               quiet;
   logic                                               blk_done;
   logic          [      NUM_CH-1:0][    BLK_S1_W-1:0] blk_s1;
   logic          [      NUM_CH-1:0][    BLK_S1_W-1:0] blk_alt;
@@ -227,6 +228,7 @@ module tic_top
       .o_ovr              (q_ovr),
       .o_accept           (accept),
       .o_gate_invalid     (gate_invalid),
+      .o_quiet            (quiet),
       .i_blk_done         (blk_done),
       .i_blk_s1           (blk_s1),
       .i_blk_alt          (blk_alt),
@@ -261,6 +263,7 @@ module tic_top
       .i_win_log2         (win_log2_cur),
       .i_accept           (accept),
       .i_gate_invalid     (gate_invalid),
+      .i_quiet            (quiet),
       .o_blk_done         (blk_done),
       .o_blk_s1           (blk_s1),
       .o_blk_alt          (blk_alt),
