@@ -222,7 +222,10 @@ module tic_cover_est_ctrl (
     input logic i_restart,
     input logic i_period_start,
     input logic i_paused,
-    input logic i_first_end
+    input logic i_first_end,
+    input logic i_cap_word,
+    input logic i_word_quiet,
+    input logic i_word_ok
 );
 
   // block dropped for one reason alone
@@ -238,6 +241,10 @@ module tic_cover_est_ctrl (
   cp_est_drop_restart :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_complete && i_restart && !i_bad && !i_blind && !i_epoch_end);
+
+  // capture word refused for its quiet sub-block alone
+  cp_est_capture_quiet :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cap_word && i_word_quiet && i_word_ok);
 
   // epochs and weights
   cp_est_capture_paused :
@@ -439,7 +446,10 @@ bind tic_est_ctrl tic_cover_est_ctrl u_cover (
     .i_restart     (ent_restart_r[done_ent]),
     .i_period_start(period_start),
     .i_paused      (paused),
-    .i_first_end   (i_verdict_valid & first_end)
+    .i_first_end   (i_verdict_valid & first_end),
+    .i_cap_word    (live & cap_on),
+    .i_word_quiet  (i_quiet),
+    .i_word_ok     (i_accept & ~i_bypass & ~i_ovr)
 );
 
 bind tic_loop tic_cover_loop u_cover (

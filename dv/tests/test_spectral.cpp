@@ -441,14 +441,24 @@ TIC_TEST(est_drop_rules, TIC_ALL) {
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
   adc.randomize(kOffsetRange, kGainRange, kSkewRange);
   AdcModel dc = adc;
+  AdcModel silent = adc;
   adc.add_tone(random_tone(tb), tone_amplitude(tb.data_w()), 0.3);
   dc.add_tone(1.0 / tb.num_ch(), 0.5, 0.4);
   AdcSource src(tb, adc);
   bool bursts = false;
+  bool gaps = false;
   src.override_word = [&](uint64_t cycle, Word& w) {
     int32_t codes[AdcModel::kLanes];
+    int32_t quiet_codes[AdcModel::kLanes];
     uint16_t ovr = 0;
+    uint16_t quiet_ovr = 0;
     dc.next_word(codes, &ovr);
+    silent.next_word(quiet_codes, &quiet_ovr);
+    if (gaps && cycle % 32 < 16) {
+      for (int l = 0; l < kLanes; ++l) w.s[l] = quiet_codes[l];
+      w.ovr = quiet_ovr;
+      return true;
+    }
     if (!bursts || cycle % 48 >= 16) return false;
     for (int l = 0; l < kLanes; ++l) w.s[l] = codes[l];
     w.ovr = ovr;
@@ -505,13 +515,42 @@ TIC_TEST(est_drop_rules, TIC_ALL) {
             "tone-gated stretch: EST_DROP rose by %u over %llu completions", tone_drops,
             static_cast<unsigned long long>(tone_completions));
 
-  // POW_MIN at its largest fails the silence test of every qualifier block while it floors
-  // every sub-block test, so no word is gated (a tone at k fs / NUM_CH would gate its words)
+  // the converter without its tone on 16 words in every 32 leaves a quiet sub-block in every
+  // capture, while the blocks pass on the tone around it. POW_MIN is raised to 256^2 so that
+  // an offset the loop has not yet removed still counts as quiet.
+  est_write(tb, TIC_REG_POW_MIN, 256 * 256);
+  tb.step(4 * window);
+  const uint64_t quiet_completions0 = env.spectral.completions;
+  const uint64_t quiet0 = env.spectral.gate_cause[3];
+  const uint64_t quiet_blind0 = env.spectral.drop_reason[1];
+  const uint32_t quiet_drop0 = est_read(tb, TIC_REG_EST_DROP);
+  gaps = true;
+  tb.step(6 * window);
+  check_counters(tb, env, "quiet");
+  gaps = false;
+  est_write(tb, TIC_REG_POW_MIN, 64);
+  const uint64_t quiet_completions = env.spectral.completions - quiet_completions0;
+  const uint64_t quiet_drops = env.spectral.gate_cause[3] - quiet0;
+  const uint32_t quiet_dropped = est_read(tb, TIC_REG_EST_DROP) - quiet_drop0;
+  figure("est_drop_rules quiet num_ch=%d completions=%llu quiet_drops=%llu dropped=%u",
+         tb.num_ch(), static_cast<unsigned long long>(quiet_completions),
+         static_cast<unsigned long long>(quiet_drops), quiet_dropped);
+  TIC_CHECK(quiet_drops + 3 >= quiet_completions,
+            "quiet stretch: %llu quiet drops in the model over %llu completions",
+            static_cast<unsigned long long>(quiet_drops),
+            static_cast<unsigned long long>(quiet_completions));
+  TIC_CHECK(env.spectral.drop_reason[1] == quiet_blind0,
+            "quiet stretch: the model found %llu blind blocks",
+            static_cast<unsigned long long>(env.spectral.drop_reason[1] - quiet_blind0));
+
+  // both correlation thresholds at zero fail the near-DC or near-fs/2 test of every qualifier
+  // block, while the sub-block tests and the word gate do not use them
   tb.step(4 * window);
   const uint64_t completions1 = env.spectral.completions;
   const uint32_t drop2 = est_read(tb, TIC_REG_EST_DROP);
   const uint64_t blind0 = env.spectral.drop_reason[1];
-  est_write(tb, TIC_REG_POW_MIN, 0xFFFFFF);
+  est_write(tb, TIC_REG_RHO_DC_TH, 0);
+  est_write(tb, TIC_REG_RHO_NYQ_TH, 0);
   tb.step(6 * window);
   check_counters(tb, env, "blind");
   const uint64_t blind_completions = env.spectral.completions - completions1;

@@ -76,6 +76,7 @@ struct Config {
   double bad_word = 0;
   double bypass_word = 0;
   double ovr_word = 0;
+  double quiet_sub = 0;  // per sub-block of 8 word slots
   double blind = 0;
   double ineligible = 0;
   double restart = 0;
@@ -97,6 +98,7 @@ struct Slot {
   bool accept = true;  // not invalid-gated
   bool bypass = false;
   bool ovr = false;
+  bool quiet = false;
   bool restart = false;
   bool blk_verdict = false;
   bool blk_pass = true;
@@ -154,6 +156,7 @@ class Reference {
   long loop_epochs = 0;
   long first_epoch_end = -1;
   long sat_blocks = 0;
+  long quiet_only_words = 0;
 
   uint32_t used() const { return first_ ? first_cnt_ : epoch_cnt_; }
   bool first() const { return first_; }
@@ -175,7 +178,7 @@ class Reference {
     const int period = static_cast<int>((rel / kPeriod) % 4);
     const bool window_end = in.wstart && started_;
     const bool restart = in.restart && live;
-    const bool ok = in.accept && !in.bypass && !in.ovr;
+    const bool ok = in.accept && !in.bypass && !in.ovr && !in.quiet;
     const bool period_start = live && count == 0;
     const bool first_end = first_ && first_cnt_ >= kFirstBlocks;
     const bool loop_end = epoch_end_loop(in);
@@ -252,6 +255,7 @@ class Reference {
 
     // words of the capture
     if (live && cap_now && !cap_start) blocks_[period].bad |= !ok;
+    if (live && cap_now && in.quiet && in.accept && !in.bypass && !in.ovr) ++quiet_only_words;
 
     // qualifier block of the capture
     if (cap_start) {
@@ -472,6 +476,9 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
       next.accept = !chance(cfg_.bad_word);
       next.bypass = chance(cfg_.bypass_word);
       next.ovr = chance(cfg_.ovr_word);
+      // no draw without quiet sub-blocks, so the other cases keep their streams
+      if (cfg_.quiet_sub > 0 && win_pos_ % 8 == 0) quiet_ = chance(cfg_.quiet_sub);
+      next.quiet = quiet_;
       if (win_pos_ % kQualWords == kQualWords - 1) {
         const int delay = uniform(6, std::min(50, kQualWords - 14));
         events_.push_back({c + delay, false, !chance(cfg_.blind)});
@@ -521,6 +528,7 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
     dut_->i_accept = in_.accept;
     dut_->i_bypass = in_.bypass;
     dut_->i_ovr = in_.ovr;
+    dut_->i_quiet = in_.quiet;
     dut_->i_restart = in_.restart;
     dut_->i_blk_verdict_valid = in_.blk_verdict;
     dut_->i_blk_pass = in_.blk_pass;
@@ -635,6 +643,7 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
   long form_until_ = -1;
   long win_left_ = 0;
   long win_pos_ = 0;
+  bool quiet_ = false;
   bool first_window_ = true;
   int est_log2_ = 2;
   bool cold_ = false;
@@ -684,6 +693,17 @@ int main(int argc, char** argv) {
     cfg.ovr_word = 1.0 / 200;
     return b.run_case("bypass_and_overrange_words", cfg, [](Bench& t, const Reference& r) {
       t.need(r.reasons[kGated] > 0, "blocks dropped for a bypass or overranged word");
+      return true;
+    });
+  });
+
+  cases.push_back([](Bench& b) {
+    Config cfg;
+    cfg.quiet_sub = 1.0 / 40;
+    return b.run_case("quiet_sub_blocks", cfg, [](Bench& t, const Reference& r) {
+      t.need(r.quiet_only_words > 0, "capture words refused for a quiet sub-block alone");
+      t.need(r.reasons[kGated] > 0, "blocks dropped for a quiet sub-block");
+      t.need(r.used_total > 0, "blocks used");
       return true;
     });
   });

@@ -61,6 +61,7 @@ struct SubResult {
   int64_t a[NUM_CH] = {};
   int64_t l = 0;
   bool trip = false;
+  bool quiet = false;
   int reasons = 0;
 };
 
@@ -78,6 +79,8 @@ struct Coverage {
   long threshold_matters = 0;
   long gate_high = 0;
   long gate_low = 0;
+  long quiet_high = 0;
+  long quiet_low = 0;
   long invalid_words = 0;
   long verdicts = 0;
   long sum_checks = 0;
@@ -108,6 +111,7 @@ SubResult judge(const int64_t s[NUM_CH], const int64_t a[NUM_CH], int64_t l, uin
   const bool dc = dc_lhs > bound;
   const bool alt = kAltTest && alt_lhs > bound;
   r.trip = loud && (dc || alt);
+  r.quiet = !loud;
   r.reasons = r.trip ? ((dc ? 1 << kBrToneDc : 0) | (alt ? 1 << kBrToneAlt : 0)) : 0;
   if (cov) {
     if (r.reasons & (1 << kBrToneDc)) ++cov->dc;
@@ -187,10 +191,10 @@ class Bench : public UnitBench<Vtic_qual_sub> {
     }
     if (cov_.verdicts == 0 || cov_.sum_checks == 0) error("no sub-block was checked");
     const bool ok = errors_ == 0;
-    std::printf("%s %s  subs %ld dc %ld alt %ld floor %ld pass %ld gate %ld/%ld\n",
-                ok ? "PASS" : "FAIL", case_name().c_str(), cov_.verdicts,
-                cov_.dc, cov_.alt, cov_.below_floor, cov_.tested_pass, cov_.gate_high,
-                cov_.gate_low);
+    std::printf("%s %s  subs %ld dc %ld alt %ld floor %ld pass %ld gate %ld/%ld quiet %ld/%ld\n",
+                ok ? "PASS" : "FAIL", case_name().c_str(), cov_.verdicts, cov_.dc, cov_.alt,
+                cov_.below_floor, cov_.tested_pass, cov_.gate_high, cov_.gate_low,
+                cov_.quiet_high, cov_.quiet_low);
     return ok;
   }
 
@@ -350,6 +354,11 @@ class Bench : public UnitBench<Vtic_qual_sub> {
           error("o_gate %d, expected %d for sub-block %ld", dut_->o_gate, gate, k);
         }
         ++(gate ? cov_.gate_high : cov_.gate_low);
+        const bool quiet = subs_[static_cast<size_t>(k)].quiet;
+        if (dut_->o_quiet != quiet) {
+          error("o_quiet %d, expected %d for sub-block %ld", dut_->o_quiet, quiet, k);
+        }
+        ++(quiet ? cov_.quiet_high : cov_.quiet_low);
       }
     }
 
@@ -575,7 +584,9 @@ bool quiet(Bench& tb) {
   const Coverage& c = tb.cov();
   return tb.end({{"below floor", c.below_floor > 0},
                  {"tone held back by the floor", c.masked_tone > 0},
-                 {"dc trip above the floor", c.dc > 0}});
+                 {"dc trip above the floor", c.dc > 0},
+                 {"quiet high", c.quiet_high > 0},
+                 {"quiet low", c.quiet_low > 0}});
 }
 
 // invalid slots, single and in bursts, with junk data, over tones and noise
