@@ -516,9 +516,10 @@ TIC_TEST(est_drop_rules, TIC_ALL) {
             static_cast<unsigned long long>(tone_completions));
 
   // the converter without its tone on 16 words in every 32 leaves a quiet sub-block in every
-  // capture, while the blocks pass on the tone around it. POW_MIN is raised to 256^2 so that
-  // an offset the loop has not yet removed still counts as quiet.
-  est_write(tb, TIC_REG_POW_MIN, 256 * 256);
+  // capture, while the blocks pass on the tone around it. POW_MIN is raised to 1024^2 so that
+  // an offset the loop has not yet removed (64 LSB is 512 in s at DATA_W 10) still counts as
+  // quiet.
+  est_write(tb, TIC_REG_POW_MIN, 1024 * 1024);
   tb.step(4 * window);
   const uint64_t quiet_completions0 = env.spectral.completions;
   const uint64_t quiet0 = env.spectral.gate_cause[3];
