@@ -315,7 +315,9 @@ timeline, and its figures are in :doc:`estimator`.
        build, because a capture that held a burst edge passed the qualifier
        block around it and its spread read as a mismatch of up to 12% of
        gain. The quiet sub-block drop keeps such captures out of the fit and
-       of ``P``.
+       of ``P``, and ``converge_pulsed`` (``make -C dv run CFG=<build> PERF=1
+       TEST=converge_pulsed``, seed 1) then gives -80.0 dBFS at the large
+       build, -89.3 at the default and -84.5 at the small.
      - ``make study``, ``est_grid_*`` (perf, default build, seed 1),
        ``est_short_window_runs``, ``est_drop_rules``, ``converge_pulsed``
        (perf)

@@ -129,16 +129,18 @@ own spurs. Each row is one perf test, run as
 | `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | **-59.9**, -86.7, -85.2 | not applicable | **-64.4**, **-65.5**, **-67.8**, -83.1, -83.7, -86.1 |
 | `converge_noise_cold`, worst probe over the band | -78.1 | **-69.0** | -84.1 |
 | `converge_noise_cold_sched`: KG and KS 2 from EST_EPOCH 12, 3 from 18 | -83.3 | not run | not run |
-| `converge_pulsed` | -92.4 | -87.9 | **-31.2** |
+| `converge_pulsed` | -89.3 | -84.5 | -80.0 |
 | `drift` (use case 3, target -66), worst over the ramp | -69.4 | -69.6 | -69.0 |
 
 The default column was measured before the model took the pass and forming
 lengths of MASK 2, on the same RTL, with the RTL equal to the model in every
 case. Seeds 2 and 3 of the grid were not run on the RTL. The `est_grid_fs16`
 and `est_grid_fs64` rows were measured again once tone-gated words no longer
-dropped estimator captures. The other rows are older, and at the small and
-large builds the entries measured again away from 0.37 fs moved by up to
-1.4 dB.
+dropped estimator captures. The `converge_pulsed` row was measured again
+once a quiet qualifier sub-block dropped its capture, and it stood at -92.4,
+-87.9 and -31.2 dBFS before. The other rows are older and were not measured
+with that drop, and at the small and large builds the entries measured again
+away from 0.37 fs moved by up to 1.4 dB.
 
 `make study` runs the estimator in double precision on the block's timeline
 over the use case 2 grid at the three CI builds and three seeds;
@@ -219,8 +221,16 @@ spectrum buffers and weights are flip-flops, alone holds 154,274.
     at seeds 2 to 6. A hold on coherent mirror bins was specified and built,
     held ordinary tones in the integer arithmetic, and was removed.
   - At (16, 14, 23) two of four drawn tones (0.0571 and 0.2451 fs) reach only
-    -68.9 and -63.7 dBFS, and `converge_pulsed` leaves -31.2 dBFS. Neither
-    was investigated.
+    -68.9 and -63.7 dBFS, which was not investigated.
+- `converge_pulsed` was measured at one phase of the bursts only. At
+  (16, 14, 23) it left -31.2 dBFS while a capture that held a burst edge
+  passed the qualifier block around it, and the spread of the tone read as
+  a gain and skew mismatch. A capture with a quiet sub-block is now dropped
+  (DR-18), and
+  `make -C dv run CFG=<build> PERF=1 TEST=converge_pulsed` gives -89.3,
+  -84.5 and -80.0 dBFS at the default, small and large builds. The default
+  and small builds lost 3.1 and 3.4 dB against their figures before the
+  drop, and other phases were not run on the RTL.
 - The study's choice of one block per 1,024 word slots is not built, because
   it needs twice the transform and cross-spectral rate. The block has its
   choice at 2,048 slots (MASK 2, EST_LOG2 and EST_COLD_LOG2 4, N_COLD 6),
