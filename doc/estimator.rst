@@ -90,8 +90,8 @@ bins, and a block that a tone leaves blind still fails its qualifier block.
 Noise near 3 fs/8 can tone-gate most words, and dropping on them would leave
 too few blocks to end an epoch.
 
-A quiet sub-block drops its block because the capture then holds the edge of
-a burst, which the qualifier cannot see in a 256-word block that holds plenty
+A quiet sub-block marks a capture that holds the edge of a burst, and such a
+capture passes the qualifier block around it because that block holds plenty
 of signal. The edge spreads a tone over every bin, the fit reads the spread in
 the upper bin of each pair as an image, and the small ``P`` of those bins gives
 them large weights.

@@ -223,10 +223,10 @@ register stage that feeds the products of the sums above, with the word's
 control registered once more so that both arrive together: the window start,
 whether the word passed the invalid part of the word gate, the bypass flag,
 whether a valid word carries an overrange flag in any lane, the quiet flag of
-the word's own sub-block, and the restart flag. A tone-gated word is passed on as taken (:doc:`estimator`). The restart
-flag is the ``restart`` bit of the word tag, which ``tic_coef`` sets on the
-first word of a window whose swap took a loop result with a gain or skew
-update, or applied an override. The block verdicts of ``tic_qual`` reach the
+the word's own sub-block, and the restart flag. A tone-gated word is passed on
+as taken (:doc:`estimator`). The restart flag is the ``restart`` bit of the
+word tag, which ``tic_coef`` sets on the first word of a window whose swap
+took a loop result with a gain or skew update, or applied an override. The block verdicts of ``tic_qual`` reach the
 path in the cycle they reach the sums, and the window verdict and its
 eligibility in the cycle they reach ``tic_loop``.
 
