@@ -30,7 +30,6 @@ struct Options {
   double phase = 0.3;
   bool pulsed = false;
   uint64_t pulse_offset = 0;  // cycles added to the pulse phase
-  bool quiet_drop = false;
   unsigned win_log2 = 12;
   double noise_lo = 0.0;
   double noise_hi = 0.0;
@@ -80,7 +79,6 @@ class Loop {
         coef_(o.num_ch) {
     stats_.keep_events = true;
     spectral_.keep_records = o.blocks;
-    spectral_.quiet_sub_drop = o.quiet_drop;
     if (o.completion != 0) spectral_.completion_slots = o.completion;
     est_cfg_ = tic::kEstCfgReset;
     est_sched_ = tic::kEstSchedReset;
@@ -498,7 +496,6 @@ int main(int argc, char** argv) {
     else if (a == "--phase") o.phase = std::stod(next());
     else if (a == "--pulsed") o.pulsed = true;
     else if (a == "--pulse-offset") o.pulse_offset = std::stoull(next());
-    else if (a == "--quiet-drop") o.quiet_drop = true;
     else if (a == "--win-log2") o.win_log2 = std::stoul(next());
     else if (a == "--noise") std::sscanf(next().c_str(), "%lf,%lf", &o.noise_lo, &o.noise_hi);
     else if (a == "--tone") o.tone = std::stod(next());
@@ -595,10 +592,11 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(sp.p_blocks_total), lp.loop().converged());
 
   const Loop::Counts& n = lp.counts;
-  std::printf("DROPS %s gated_invalid=%llu gated_bypass=%llu gated_overrange=%llu\n",
+  std::printf("DROPS %s gated_invalid=%llu gated_bypass=%llu gated_overrange=%llu gated_quiet=%llu\n",
               o.name.c_str(), static_cast<unsigned long long>(sp.gate_cause[0]),
               static_cast<unsigned long long>(sp.gate_cause[1]),
-              static_cast<unsigned long long>(sp.gate_cause[2]));
+              static_cast<unsigned long long>(sp.gate_cause[2]),
+              static_cast<unsigned long long>(sp.gate_cause[3]));
   std::printf("QUAL %s sub_blocks=%llu sub_dc=%llu sub_alt=%llu sub_floored=%llu blocks=%llu "
               "blocks_pass=%llu",
               o.name.c_str(), static_cast<unsigned long long>(n.sub_blocks),

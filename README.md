@@ -129,14 +129,15 @@ own spurs. Each row is one perf test, run as
 | `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | -75.5, -85.8, -87.6 | not applicable | **-55.3**, **-44.9**, **-59.3**, -79.1, -83.5, -92.6 |
 | `converge_noise_cold`, worst probe over the band | -78.1 | **-69.0** | -84.1 |
 | `converge_noise_cold_sched`: KG and KS 2 from EST_EPOCH 12, 3 from 18 | -83.3 | not run | not run |
-| `converge_pulsed` | -92.4 | -87.9 | **-31.2** |
+| `converge_pulsed` | -89.3 | -84.5 | -80.0 |
 | `drift` (use case 3, target -66), worst over the ramp | -69.4 | -69.6 | -69.0 |
 
 Each row was measured on the RTL of its time, with the RTL equal to the model
 in every case. `est_grid_wide`, `est_grid_tones` and `est_exact_tones` were
 measured with the four-term Blackman-Harris window while tone-gated words still
 dropped estimator captures. `est_grid_fs16` and `est_grid_fs64` were measured
-with the Blackman window once they no longer did. The other rows are older
+with the Blackman window once they no longer did. The `converge_pulsed` row was measured
+once a quiet qualifier sub-block dropped its capture. The other rows are older
 still. Seeds 2 and 3 of the grid were not run on the RTL.
 
 `make study` runs the estimator in double precision on the block's timeline
@@ -221,28 +222,15 @@ spectrum buffers and weights are flip-flops, alone holds 154,274.
     at seeds 2 to 6. Neither a joint solve nor a hold of the modes that share
     bins is built (DR-20). A hold on coherent mirror bins was specified and
     built, held ordinary tones in the integer arithmetic, and was removed.
-  - `converge_pulsed` leaves -31.2 dBFS at (16, 14, 23). A capture that holds
-    a burst edge passes every drop rule, because the qualifier judges the
-    256-word block around it. The edge spreads the tone over every bin, so the
-    upper bin of each pair holds the tone's own spread beside its image, and
-    the fit reads it as a mismatch of 1% to 12% of gain and up to 0.2 sample
-    period of skew. Those bins have a small `P` and large weights, so the
-    block can carry up to six times the S0 of a clean block, and one such
-    block in the last epoch before the measurement is enough. The result
-    depends on where the bursts fall against the captures. With the pulse
-    phase moved by -2 to 2,800 cycles (`--pulsed --pulse-offset`) the closed
-    loop gives -37.0 to -80.7 dBFS over 12 phases at (16, 14, 23), -39.4 to
-    -87.5 over 8 at (8, 12, 15) and -38.1 to -86.4 over 4 at (4, 10, 7), so
-    the passes at the two smaller builds are a matter of phase. Dropping a
-    block when one of the four qualifier sub-blocks of its capture is quiet by
-    the POW_MIN test, as a word-level reason that also keeps it out of `P`
-    (`--quiet-drop`), gives -74.2 to -88.1, -78.6 to -91.4 and -80.8 to -87.2
-    dBFS on the same phases, and leaves a continuous tone and eight noise
-    cases unchanged. The worst of these is the offset line at fs/16. In the
-    RTL `tic_qual_sub` would pass its quiet flag with each sub-block verdict,
-    and `tic_est_ctrl` would OR the flags of the four sub-blocks of a capture
-    into the block's first drop reason. These figures were taken with the
-    Blackman window.
+- `converge_pulsed` was measured at one phase of the bursts only. At
+  (16, 14, 23) it left -31.2 dBFS while a capture that held a burst edge
+  passed the qualifier block around it, and the spread of the tone read as
+  a gain and skew mismatch. A capture with a quiet sub-block is now dropped
+  (DR-18), and
+  `make -C dv run CFG=<build> PERF=1 TEST=converge_pulsed` gives -89.3,
+  -84.5 and -80.0 dBFS at the default, small and large builds. The default
+  and small builds lost 3.1 and 3.4 dB against their figures before the
+  drop, and other phases were not run on the RTL.
 - A coherent tone within about 0.0035 fs of a multiple of fs / (2 NUM_CH)
   can still bias a mode, because twice its frequency then lies within 3.6
   bins of a mode shift and the edge of its main lobe falls on bins with a
