@@ -40,13 +40,16 @@ windows, gain and skew from the cross-spectrum of short FFT blocks.
 - Offset loop on every eligible window, whose step ramps from 1 down to
   2^-KO (KO 8 at reset) after a cold start, so that it ends on the mean of
   every window since. Gain and skew from a spectral
-  estimator: blocks of 512 output samples are windowed and transformed
-  (256-point complex FFT with block scaling and a split stage), the
+  estimator: blocks of 512 output samples are windowed (four-term
+  Blackman-Harris) and transformed (256-point complex FFT with block scaling
+  and a split stage), the
   cross-spectrum of every spatial mode is summed with weights that favour bins
   whose image falls where the spectrum is empty, and at the end of each
   estimator epoch a 2 x 2 solve per mode and an inverse mode DFT give the
-  channel steps. Blocks measured under another coefficient set, or in flight
-  at an epoch end, are dropped. Cold and tracking steps, leakage, clamps, gain
+  channel steps. A block is dropped when it was measured under another
+  coefficient set, is in flight at an epoch end, lies in a blind qualifier
+  block, or holds an invalid, bypassed or overrange word or a quiet
+  sub-block. Cold and tracking steps, leakage, clamps, gain
   referenced to the channel mean and mean skew held at zero.
 - APB4 register file with foreground override, readback, statistics snapshot,
   sticky status and a level interrupt. The C header is `include/tic_regs.h`.
