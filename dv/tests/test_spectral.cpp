@@ -199,6 +199,8 @@ TIC_TEST(est_exact_tones, TIC_PERF | TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
   if (tb.num_ch() == 8) tones = {1.0 / 16, 3.0 / 16, 5.0 / 16};
   if (tb.num_ch() == 16)
     for (int k = 1; k <= 12; k += 2) tones.push_back(k / 32.0);
+  // at NUM_CH 4 such tones alternate and the qualifier holds them
+  TIC_REQUIRE(!tones.empty(), "no shared-bin tone below 0.40 fs at NUM_CH %d", tb.num_ch());
   tb.set_cycle_limit(tones.size() * (kConvergeWords + 200000));
   for (double f0 : tones) tone_case(tb, f0, "est_exact_tones");
 }
