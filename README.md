@@ -105,43 +105,40 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | differentiator ripple at 15 taps, 0.02 to 0.40 fs | 0.699% | below 0.7% | `make coef` |
 | spectral path units against the bit-exact model | every bin, sum, weight, estimate and shadow write equal | bit-exact | `make test` (unit-est-fft, unit-est-xspec, unit-est-weight, unit-est-ctrl, unit-loop-solve, unit-loop-epoch) |
 | FFT against a double FFT, 25 seeds | at most 16.9 LSB of Y 2^E | below 32 LSB | `make -C dv/unit/est_fft test` |
-| cycles: transform (start to last bin) | 1,392 | 1,500 | `make -C dv/unit/est_fft test` |
+| cycles: transform (start to last bin) | 1,393 | 1,500 | `make -C dv/unit/est_fft test` |
 | cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 1,142, 2,002, 1,850 | 2,040 | `make -C dv/unit/est_xspec test` |
 | cycles: weight forming, NUM_CH 4, 8, 16 | 4,943, 4,763, 4,403 | 6,000 | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 200, 448, 1,136 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
-| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 2 min 30 s, the others under 30 s | all pass | `make formal` |
-| RTL line and branch coverage, three CI builds | 99.1% and 98.2% | 90% | `make coverage` |
-| cover points of the test plan | 57 of 57 hit | all | `make coverage` |
-| planted faults (deliberate test bugs on copies) | 51 killed, 1 proven equivalent, 2 waived of 54 | all killed or proven equivalent, at most 2 waived | `make mutants` |
+| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 2 min 55 s alone and 13 min beside the CI tests, the others at most 1 min | all pass | `make formal` |
+| the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 4 min 53 s | all pass | `make formal-full` |
+| RTL line and branch coverage, three CI builds | 99.2% and 98.2% | 90% | `make coverage` |
+| cover points of the test plan | 58 of 58 hit | all | `make coverage` |
+| planted faults (deliberate test bugs on copies) | 53 killed, 1 proven equivalent, 2 waived of 56 | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
 ### Use case 2 on the RTL
 
 Cold starts with random mismatches over the full offset and gain range and
 ±0.5% skew, seed 1, within 2^24 aggregate samples, target -72 dBFS. A noise
-entry gives the worst probe at its band's centre and edges, a tone entry its
-own spurs. Each row is one perf test, run as
-`make -C dv run CFG=<build> PERF=1 TEST=<test>`.
+entry gives the worst probe at its band's centre and edges, and the figure in
+brackets is the worst probe of the row over the whole band from 0.02 to
+0.40 fs. A tone entry gives its own spurs. Each row is one perf test, run as
+`make -C dv run CFG=<build> PERF=1 TEST=<test>` on the RTL of this release,
+with the RTL equal to the model in every case. Bold entries miss the target.
 
 | Test | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
 |---|---|---|---|
-| `est_grid_wide`: 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -74.1, -80.4, -85.1, -87.8 | **-63.2**, -78.7, **-72.0**, **-62.9** | -79.8, -86.0, -82.6, -86.8 |
-| `est_grid_fs16`: fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -89.8, -80.5, -92.0, -87.5, **-67.1** | -82.2, -74.3, -77.3, -78.4, **-65.6** | -77.5, -82.0, -91.2, -84.8, -79.7 |
-| `est_grid_fs64`: the same centres | -87.5, -93.2, -89.0, -91.5, **-53.3** | -83.0, -80.6, -83.7, -83.5, **-71.8** | -96.2, -95.2, -97.7, -93.4, **-60.8** |
-| `est_grid_fs256`: the same centres | -90.4, -89.7, -90.7, -88.6, -78.8 | -79.6, -81.0, -85.1, -81.0, -80.5 | -96.8, -95.9, -92.8, -91.3, -73.5 |
-| `est_grid_tones`: four tones drawn over the band | -92.3 to -94.2 | -85.8 to -89.3 | -94.9, -97.4, -94.7, -91.9 |
+| `est_grid_wide`: 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -74.1, -80.4, -85.1, -87.8 (-72.7) | **-63.2**, -78.7, **-72.0**, **-62.9** (-61.5) | -79.8, -87.0, -81.8, -87.6 (-79.9) |
+| `est_grid_fs16`: fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -90.8, -80.4, -91.0, -88.7, **-67.2** (-67.2) | -80.6, -73.9, -77.0, -78.2, **-65.6** (-65.0) | -77.5, -82.3, -91.2, -84.9, -79.4 (-77.6) |
+| `est_grid_fs64`: the same centres | -88.1, -90.2, -89.0, -91.0, **-53.2** (-53.2) | -82.0, -80.2, -83.6, -82.2, -73.2 (-60.2) | -96.2, -94.9, -93.3, -95.4, **-60.8** (-60.8) |
+| `est_grid_fs256`: the same centres | -89.0, -90.0, -92.6, -90.8, -78.8 (-75.3) | -79.9, -81.4, -82.6, -80.2, -79.2 (-64.4) | -94.9, -94.8, -91.7, -94.1, -73.5 (-73.5) |
+| `est_grid_tones`: four tones drawn over the band | -92.3 to -94.2 | -85.8 to -89.3 | -91.9 to -97.4 |
 | `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | -75.5, -85.8, -87.6 | not applicable | **-55.3**, **-44.9**, **-59.3**, -79.1, -83.5, -92.6 |
-| `converge_noise_cold`, worst probe over the band | -78.1 | **-69.0** | -84.1 |
-| `converge_noise_cold_sched`: KG and KS 2 from EST_EPOCH 12, 3 from 18 | -83.3 | not run | not run |
-| `converge_pulsed` | -89.3 | -84.5 | -80.0 |
-| `drift` (use case 3, target -66), worst over the ramp | -69.4 | -69.6 | -69.0 |
+| `converge_noise_cold`, worst probe over the band | -77.0 | **-67.1** | -77.0 |
+| `converge_noise_cold_sched`: KG and KS 2 from EST_EPOCH 12, 3 from 18 | -82.2 | **-64.8** | -89.6 |
+| `converge_pulsed` | -89.3 | -86.7 | -86.7 |
+| `drift` (use case 3, target -66), worst over the ramp | -69.6 | -69.2 | -68.9 |
 
-Each row was measured on the RTL of its time, with the RTL equal to the model
-in every case. `est_grid_wide`, `est_grid_tones` and `est_exact_tones` were
-measured with the four-term Blackman-Harris window while tone-gated words still
-dropped estimator captures. `est_grid_fs16` and `est_grid_fs64` were measured
-with the Blackman window once they no longer did. The `converge_pulsed` row was measured
-once a quiet qualifier sub-block dropped its capture. The other rows are older
-still. Seeds 2 and 3 of the grid were not run on the RTL.
+Seeds 2 and 3 of the grid were not run on the RTL.
 
 `make study` runs the estimator in double precision on the block's timeline
 over the use case 2 grid at the three CI builds and three seeds;
@@ -158,129 +155,93 @@ module's own, without the modules below it. A RAM macro counts as one cell.
 The slack of a unit is the worst over the register and macro inputs inside
 it, so the `tic_stats` figure includes its estimator modules.
 
-| Module | Cells (8, 12, 15) | Cells (16, 14, 23) | Setup slack (8, 12, 15) | Setup slack (16, 14, 23) |
-|---|---|---|---|---|
-| `tic_ingest` | 36,689 | 45,922 | +1,410.3 ps | +1,322.3 ps |
-| `tic_diff` | 82,357 | 109,031 | +1,492.3 ps | +1,417.3 ps |
-| `tic_stats` | 77,060 | 103,844 | +1,037.6 ps | +1,286.3 ps |
-| `tic_est_ctrl` (in `tic_stats`) | 66,817 | 125,520 | +1,037.6 ps | +1,454.2 ps |
-| `tic_est_fft` (in `tic_stats`) | 22,150 | 22,041 | +1,408.9 ps | +1,401.3 ps |
-| `tic_est_xspec` (in `tic_stats`) | 154,274 | 191,586 | +1,427.1 ps | +1,286.3 ps |
-| `tic_est_weight` (in `tic_stats`) | 4,071 | 3,901 | +2,165.3 ps | +2,116.7 ps |
-| `tic_qual` | 18,682 | 20,562 | +1,399.6 ps | +1,284.7 ps |
-| `tic_qual_sub` (in `tic_qual`) | 13,240 | 17,881 |  |  |
-| `tic_loop` | 49,763 | 65,578 | +1,082.5 ps | +1,244.4 ps |
-| `tic_coef` | 8,419 | 15,844 | +1,791.0 ps | +1,726.5 ps |
-| `tic_regs` | 8,113 | 14,578 | +1,061.4 ps | +1,091.2 ps |
-| `tic_top` | 21 | 21 |  |  |
-| whole block | 541,656 | 736,309 |  |  |
-| inputs to outputs | | | +202.2 ps | +218.0 ps |
+The figures below are of the RTL before the four-term Blackman-Harris window
+and the last two drop rules of the estimator, which change the window table
+of `tic_est_fft` and add one flag from `tic_qual_sub` to `tic_est_ctrl`.
 
-Both builds have the same five macros: two `fakeram7_128x64` and one
-`fakeram7_64x256` in `tic_est_fft`, and two `fakeram7_256x32` in
-`tic_est_weight`. Every slack is positive. The worst paths of `tic_coef` and
-`tic_regs` start at the APB inputs, and their register-to-register slack is
-+2,485.7 and +2,101.9 ps at the default build and +2,494.0 and +2,135.3 ps
-at the largest. At the default build the worst register-to-register path runs
-from the solve counter of `tic_loop` through a chain of 25 fanout buffers to
-the read port of the epoch sums in `tic_est_ctrl`. The worst input-to-output
-path is `i_paddr` to `o_pslverr` in both builds. The spectral estimator holds
-247,312 of the 541,656 cells at the default build, and `tic_est_xspec`, whose
-spectrum buffers and weights are flip-flops, alone holds 154,274.
+| Module | Cells (8, 12, 15) | Setup slack (8, 12, 15) |
+|---|---|---|
+| `tic_ingest` | 36,689 | +1,410.3 ps |
+| `tic_diff` | 82,357 | +1,492.3 ps |
+| `tic_stats` | 75,884 | +1,101.4 ps |
+| `tic_est_ctrl` (in `tic_stats`) | 67,262 | +1,101.4 ps |
+| `tic_est_fft` (in `tic_stats`) | 22,129 | +1,313.9 ps |
+| `tic_est_xspec` (in `tic_stats`) | 154,481 | +1,412.3 ps |
+| `tic_est_weight` (in `tic_stats`) | 4,046 | +2,207.5 ps |
+| `tic_qual` | 18,086 | +1,487.0 ps |
+| `tic_qual_sub` (in `tic_qual`) | 13,480 | |
+| `tic_loop` | 49,326 | +1,061.0 ps |
+| `tic_coef` | 8,469 | +1,767.2 ps |
+| `tic_regs` | 8,292 | +1,163.1 ps |
+| `tic_top` | 21 | |
+| whole block | 540,522 | |
+| inputs to outputs | | +311.5 ps |
+
+The build has five macros: two `fakeram7_128x64` and one `fakeram7_64x256`
+in `tic_est_fft`, and two `fakeram7_256x32` in `tic_est_weight`. Every slack
+is positive. The worst paths of `tic_coef` and `tic_regs` start at the APB
+inputs, and their register-to-register slack is +2,480.6 and +2,132.0 ps.
+At the largest build (16, 14, 23) the same RTL gave 739,032 cells in all:
+`tic_ingest` 45,922, `tic_diff` 109,031, `tic_stats` 102,985, `tic_est_ctrl`
+125,520, `tic_est_fft` 22,126, `tic_est_xspec` 196,123, `tic_est_weight`
+4,033, `tic_qual` 20,214, `tic_qual_sub` 17,713, `tic_loop` 64,917,
+`tic_coef` 15,844, `tic_regs` 14,583 and `tic_top` 21, with the same five
+macros. Its timing run did not finish, so no slack of the largest build is
+given.
 
 ## Known issues
 
-- Use case 2 is missed on the inputs in bold above. Each was measured once,
-  at seed 1, and the perf tests that check them fail:
+- Use case 2 is missed on the inputs in bold in the table above, each
+  measured once, at seed 1. The perf tests that check them fail.
   - Noise bands at 0.37 fs contain 3 fs/8, and signal there cannot be told
-    from an offset, even with the offset ramp to KO 8. In the bit-exact
-    closed loop at the default build (`build/modelrun/closed_loop --noise
-    0.3621875,0.3778125` after `make -C dv/modelrun`, seed 1) the band
-    fs/64 wide trips the DC-class sub-block test on about 45% of sub-blocks
-    and tone-gates 83% of the words. A tone-gated word does not drop an
-    estimator capture, so 127 of 458 captures are dropped, 8 of them for an
-    overrange word and none for a gated word, and the worst spur is the
-    offset line at 3 fs/8 at -60.3 dBFS.
-    When every tone-gated word dropped its capture, the same run dropped 495
-    of 508 captures, ended no epoch and left the images at -38.9 dBFS. On
-    the RTL, `est_grid_fs64` ends 17 epochs with 16 updates at the default
-    build and 22 epochs with 21 updates at the large build, and its worst
-    probe there is the offset line (-53.3 and -60.8 dBFS). At the small build
-    it ends only 6 epochs and an image leaves -71.8 dBFS, because many of the
-    band's qualifier blocks fail the alternating test or hold no accepted
-    word (the closed loop with `--num-ch 4 --data-w 10 --taps 7` drops 219
-    of 497 captures for them). At fs/16 wide `est_grid_fs16` leaves the
-    offset line at 3 fs/8 at -67.1 dBFS at the default build, and an image
-    at the band's upper edge leaves -65.6 dBFS at the small build.
+    from an offset. The worst probe is the offset line at 3 fs/8 (-53.2 and
+    -60.8 dBFS for fs/64 wide at the default and large builds, -67.2 for
+    fs/16 wide at the default build). An image at the upper edge of the
+    fs/16 band leaves -65.6 dBFS at the small build. Gain and skew now update
+    on these bands because a tone-gated word no longer drops an estimator
+    capture (DR-18). Before that change no epoch ended and the images stayed
+    at -38 to -42 dBFS.
   - At (4, 10, 7) the 7-tap differentiator's ripple limits skew to the
-    frequencies where the loop converged (-63 to -72 dBFS on wide bands,
-    -69.0 for `converge_noise_cold`), as the study also found.
-  - Tones whose images share bins stay below target at NUM_CH 16. With the
-    four-term Blackman-Harris window `est_exact_tones` (perf, large build)
-    gives -55.3, -44.9 and -59.3 dBFS for fs/32, 3 fs/32 and 5 fs/32, against
-    -64.4, -65.5 and -67.8 with the Blackman window. Exact fs/16 at NUM_CH 8
-    reaches -75.5 dBFS at seed 1 (`est_exact_tones`, default build), but the
+    frequencies where the loop converged, on wide bands and in
+    `converge_noise_cold` and `converge_noise_cold_sched`, as the study also
+    found.
+  - Tones whose images share bins stay below target at NUM_CH 16 (fs/32,
+    3 fs/32 and 5 fs/32). Neither a joint solve nor a hold of the modes that
+    share bins is built (DR-20). The four-term Blackman-Harris window made
+    these three worse than the Blackman window (-64.4, -65.5 and -67.8 dBFS
+    before). Exact fs/16 at NUM_CH 8 passes at seed 1 (-75.5 dBFS), but the
     bit-exact closed loop (`closed_loop --tone 0.0625 --seed N` of
-    `make -C dv/modelrun`) gives -74.5 dBFS at seed 1 and -31.6 to -83.8 dBFS
-    at seeds 2 to 6. Neither a joint solve nor a hold of the modes that share
-    bins is built (DR-20). A hold on coherent mirror bins was specified and
-    built, held ordinary tones in the integer arithmetic, and was removed.
-- `converge_pulsed` was measured at one phase of the bursts only. At
-  (16, 14, 23) it left -31.2 dBFS while a capture that held a burst edge
-  passed the qualifier block around it, and the spread of the tone read as
-  a gain and skew mismatch. A capture with a quiet sub-block is now dropped
-  (DR-18), and
-  `make -C dv run CFG=<build> PERF=1 TEST=converge_pulsed` gives -89.3,
-  -84.5 and -80.0 dBFS at the default, small and large builds. The default
-  and small builds lost 3.1 and 3.4 dB against their figures before the
-  drop, and other phases were not run on the RTL.
+    `make -C dv/modelrun`) gives -31.6 to -83.8 dBFS at seeds 2 to 6.
 - A coherent tone within about 0.0035 fs of a multiple of fs / (2 NUM_CH)
-  can still bias a mode, because twice its frequency then lies within 3.6
-  bins of a mode shift and the edge of its main lobe falls on bins with a
-  weight. `make -C dv/modelrun bias` builds `tone_bias`, which runs one
-  epoch on an ideal converter. Over 378 coherent tones from 0.02 to 0.40 fs
-  (`tone_bias --scan --num-ch 16`, and `--num-ch 8`) it finds a bias above
-  -80 dBFS for 56 tones at NUM_CH 16 and 27 at NUM_CH 8. With the Blackman
-  window it found 95 and 48, up to 0.0055 fs from such a multiple, because
-  the window's first sidelobes kept the tone's own product in pairs 5 to 7
-  bins from the tone (estimator, section Normalisation and hold). Every
-  tone still biased lies inside the 0.004 fs that `random_tone` keeps clear
-  of these multiples. The two drawn tones that missed at (16, 14, 23) with
-  the Blackman window now pass in `est_grid_tones` (-97.4 dBFS at 0.0571 fs
-  and -94.7 at 0.2451 fs). In the bit-exact closed loop
-  (`closed_loop --tone 0.0571441650390625 --adc-seed 57144164 --phase 0.4`,
-  and 0.2451324462890625 with seed 245132447, with the build's
-  `--num-ch`, `--data-w` and `--taps`) they go from -69.1 and -63.9 to
-  -95.0 and -91.8 dBFS at (16, 14, 23) and from -71.7 and -63.7 to -88.5
-  and -93.2 at (8, 12, 15), and 0.2451 fs from -64.3 to -85.7 at
-  (4, 10, 7). On the nine noise bands of `make -C dv/modelrun grid`
-  (NUM_CH 8, seed 1) the worst probe moves by -2.0 to +2.4 dB against the
-  Blackman window, and none crosses -72 dBFS.
+  can still bias a mode, because the edge of its main lobe falls on pairs
+  with a weight. `tone_bias --scan` (`make -C dv/modelrun bias`, one epoch on
+  an ideal converter) finds a bias above -80 dBFS for 56 of 378 tones at
+  NUM_CH 16 and 27 at NUM_CH 8, against 95 and 48 with the Blackman window.
+  Every one lies inside the 0.004 fs that the tests' tone draw keeps clear.
+- `converge_pulsed` was run on the RTL at one phase of its bursts. With the
+  Blackman window the bit-exact closed loop over 4 to 12 phases gave -37.0
+  to -87.5 dBFS without the quiet sub-block drop (DR-18) and -74.2 to -91.4
+  dBFS with it. The phase sweep was not repeated with the four-term
+  Blackman-Harris window.
+- Use case 4 is missed on alternating tones at NUM_CH 8 and 16. The
+  qualifier passes an odd multiple of fs/(2 NUM_CH) there, and the estimator
+  holds none of the modes whose images share its bins (DR-20). `hold_all`
+  (perf, seed 1, Blackman window) moved gain by up to 20,227 and skew by up
+  to 1,941 units at the default build and 22,905 and 2,184 at the large
+  build, against limits of 157 and 13. The spur target returned within 2^24
+  samples in every case except fs/32 at the large build (-71.6 dBFS). The
+  small build passed every case. At the large build the epoch updates on
+  normal input after 15 fs/32 moved skew by 13 units, the whole limit.
 - The study's choice of one block per 1,024 word slots is not built, because
-  it needs twice the transform and cross-spectral rate. The block has its
-  choice at 2,048 slots (MASK 2, EST_LOG2 and EST_COLD_LOG2 4, N_COLD 6),
-  with which the study still misses on drift with noise at (8, 12, 15)
-  (-60.5 against -66 dBFS) and is within 0.3 dB of the target on the whole
-  band (-72.3 dBFS), both with the four-term Blackman-Harris window
+  it needs twice the transform and cross-spectral rate. With the block's
+  2,048 slots the study misses drift with noise at (8, 12, 15) (-60.5
+  against -66 dBFS) and is 0.3 dB from the target on the whole band
   (`make study SET=taper BUILDS=1`).
 - Two tones whose difference or sum is fs/NUM_CH bias gain and skew, and no
-  blind test catches them: `est_two_tone_on_mode` leaves -47.0 (difference)
+  blind test catches them. `est_two_tone_on_mode` left -47.0 (difference)
   and -34.1 dBFS (sum) at the default build, -50.9 and -25.4 at the small
-  and -51.8 and -44.9 at the large build.
-- Use case 4 is missed on alternating tones at NUM_CH 8 and 16. The qualifier
-  passes an odd multiple of fs/(2 NUM_CH) there, and the spectral estimator
-  holds none of the modes whose images share its bins (DR-20). In `hold_all`
-  (seed 1) fs/16, 3 fs/16, 5 fs/16 and a pulsed fs/16 move gain by up to
-  20,227 and skew by up to 1,941 units at the default build. Every odd
-  multiple of fs/32 below 0.412 fs and a pulsed fs/32 move them by up to
-  22,905 and 2,184 at the large build. The limits are 157 and 13. The
-  tones above 0.412 fs fail the near-fs/2 test and hold. The spur target
-  returns within 2^24 samples in every case except fs/32 at the large build
-  (-71.6 dBFS), whose drawn tone stays near -72 dBFS even without a blind
-  input. The small build passes every case.
-- `hold_all` counts the epoch updates on normal input that follow a blind
-  input, and at the large build these moved skew by 13 units, the whole 1%
-  limit, after 15 fs/32, whose windows were all ineligible.
+  and -51.8 and -44.9 at the large build, with the Blackman window and the
+  earlier drop rules.
 - The offset ramp's first update takes the mean of one window. At DATA_W 14
   with noise at a quarter of full scale that mean scatters by about 1.5 LSB,
   so a start offset within 1.5 LSB of the range edge can touch the clamp and
@@ -289,32 +250,39 @@ spectrum buffers and weights are flip-flops, alone holds 154,274.
   (`cold_offset_range_on_mode`, perf).
 - The model takes the lengths of the cross-spectral pass and of weight
   forming from the unit benches, so a change of either needs the model's two
-  tables changed with it. A change of MASK did that once, and the large build
-  disagreed with the model until the tables followed.
-- Not run since the spectral estimator: seeds 2 and 3 of the grid on the RTL,
-  the older perf tests beyond those in the table and `hold_all` (converge,
-  hold, review and window rewrite runs, the clipping corner of DR-16),
-  `make sweep` and `make formal-full`.
+  tables changed with it.
+- Not run on this release: seeds 2 and 3 of the grid on the RTL, `make
+  sweep`, and the perf tests outside the table (`hold_all`,
+  `est_two_tone_on_mode` and the older converge, hold, review and window
+  rewrite runs).
+- Layout (`make pnr`, default build, WC and BC) has routed `tic_est_weight`
+  with 0 DRC errors, +1,513.7 ps setup and +22.4 ps hold slack. `tic_stats`
+  has never been routed whole: its release 1.0 netlist reached 19.7 GB in
+  the detailed router with three threads, beyond the machine's 23 GB, so the
+  spectral path is laid out unit by unit. Of
+  its units, `tic_est_fft` reached the second optimization pass of the
+  detailed router (5,612 violations down to 911) and `tic_qual` the first
+  (887 violations at 30%, global route with +702 ps setup slack) before
+  they were stopped, so neither has a routed figure. `tic_loop` was not
+  laid out again; its earlier run had 6,348 violations after 51 minutes.
+- `make gates` (at the RTL of the release before the window and drop-rule
+  changes) passed its RTL run. The synthesized netlist in Icarus matched the
+  model with no unknown output through cycle 1,500 of 6,450, where it was
+  stopped after 40 minutes, so the gate-level run has not finished.
 - `tic_est_xspec` keeps its two spectrum buffers and its weights in
-  flip-flops (each bank is at most 4,096 bits). A synthesis of the unit alone
-  (the flow's Yosys step, not `make synth`) gave 154,626 cells at NUM_CH 8 and
-  186,520 at 16, mostly storage and read multiplexers, which alone exceeds the
-  planned size of the whole block. A split stage that emits bins in the order
-  of the pass would let the buffers move to RAM macros.
-- `tic_stats` is not routed. Its release 1.0 netlist, detail-routed with three
-  threads instead of seven, still reached 19.7 GB in the first iteration (90%,
-  7,596 violations) and was stopped, so fewer threads do not bring it within
-  the machine's 23 GB. With the spectral path it is larger still.
+  flip-flops (each bank is at most 4,096 bits), 154,481 cells at the default
+  build, more than half of the spectral path. A split stage that emits bins
+  in the order of the pass would let the buffers move to RAM macros.
 - Under synthesis `tic_ram_sp` keeps a copy of the last word read (336
   flip-flops in `tic_est_fft`), because the macro drives unknown data in
   cycles without a read. The flow's behavioural model of the macros writes
-  `wd_in | mem` instead of `wd_in`, so a gate-level run needs macro models of
-  its own.
+  `wd_in | mem` instead of `wd_in`, so `make gates` uses its own models
+  (`dv/gate/fakeram7_models.v`).
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
-- The uncut swap proof has finished in 2 to 4 minutes in four runs and had
-  not finished after 12 minutes in another, so CI relies on `swap_window`
-  with `spacing` and the uncut proof runs under `make formal-full`.
+- The uncut swap proof has finished in 2 to 5 minutes in five runs (4 min
+  53 s in the last `make formal-full`) and had not finished after 12
+  minutes in another, so CI relies on `swap_window` with `spacing`.
 - The formal wrappers bind to internal signal names of `tic_coef`,
   `tic_ingest` and `tic_diff`, so a rename breaks the proofs.
