@@ -79,12 +79,12 @@ void short_epochs(Tb& tb, unsigned log2_blocks, unsigned n_cold, unsigned conv_e
                 TIC_EST_SCHED_CONV_EPOCHS(conv_epochs));
 }
 
-uint64_t short_epoch_cycles(Tb& tb, int epochs) {
-  // 16 blocks, then per epoch the forming, two captures and their completions, with a window
-  // of slack for each verdict
+uint64_t short_epoch_cycles(Tb& tb, int epochs, unsigned log2_blocks) {
+  // 16 blocks, then per epoch the forming, its captures with room for a drop each, and their
+  // completions, with a window of slack for each verdict
   const uint64_t window = tb.window_cycles(12);
   const uint64_t first = 18 * 2048 + window;
-  const uint64_t epoch = 4 * 2048 + 4160 + 5000 + window;
+  const uint64_t epoch = (uint64_t{4} << log2_blocks) * 2048 / 2 + 4160 + 5000 + window;
   return first + static_cast<uint64_t>(epochs) * epoch;
 }
 

@@ -43,9 +43,10 @@ uint64_t loop_run_cycles(int num_ch, bool ends_epoch = false);
 // estimator epochs of 2^log2_blocks folded blocks in both phases, so that gain and skew
 // update within a few dozen windows, with N_COLD and CONV_EPOCHS as given
 void short_epochs(Tb& tb, unsigned log2_blocks, unsigned n_cold, unsigned conv_epochs);
-// cycles from a cold start to a few epochs of short_epochs(tb, 1, ...) at WIN_LOG2 12: the
-// first epoch takes 16 blocks, one per 2,048 word slots, then every epoch waits for weights
-uint64_t short_epoch_cycles(Tb& tb, int epochs);
+// cycles from a cold start to a few epochs of short_epochs(tb, log2_blocks, ...) at WIN_LOG2
+// 12: the first epoch takes 16 blocks, one per 2,048 word slots, then every epoch waits for
+// weights
+uint64_t short_epoch_cycles(Tb& tb, int epochs, unsigned log2_blocks = 1);
 
 // one channel at +max and the rest at -max
 void extreme_pattern(AdcModel& adc);

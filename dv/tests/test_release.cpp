@@ -159,7 +159,10 @@ TIC_TEST(release_apb_errors, TIC_ALL) {
 // IRQ_STATUS CONVERGED is set when CONVERGED rises, again on a later rise,
 // and not while CONVERGED stays high
 TIC_TEST(release_irq_converged, TIC_ALL) {
-  const uint64_t budget = short_epoch_cycles(tb, 6);
+  // below DATA_W 12 the quantisation noise scatters the gain estimate of two blocks beyond the
+  // largest CONV_GAIN, so the epochs grow with it
+  const unsigned log2_blocks = tb.data_w() >= 12 ? 1 : 1 + 2 * (12 - tb.data_w());
+  const uint64_t budget = short_epoch_cycles(tb, 6, log2_blocks);
   tb.set_cycle_limit(budget + 20 * tb.window_cycles(12));
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
@@ -167,7 +170,7 @@ TIC_TEST(release_irq_converged, TIC_ALL) {
   AdcSource src(tb, adc);
   cold_start(tb);
   // CONVERGED also needs a quiet gain and skew update, so epochs are kept short
-  short_epochs(tb, 1, 4, 1);
+  short_epochs(tb, log2_blocks, 4, 1);
   est_write(tb, TIC_REG_CONV_OFF, 0xFFFF);
   est_write(tb, TIC_REG_CONV_GAIN, 0xFFFF);
   est_write(tb, TIC_REG_CONV_SKEW, 0xFFFF);
