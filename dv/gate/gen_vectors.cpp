@@ -25,16 +25,6 @@ constexpr uint64_t kLastCycle = kSwapCycle + 300;
 // reset values of the registers the estimation models follow
 constexpr uint32_t kCtrlReset = TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN;
 
-tic::CoefSet coef_set(const tic::CoefBank& bank) {
-  tic::CoefSet set(kNumCh);
-  for (int c = 0; c < kNumCh; ++c) {
-    set.off[c] = static_cast<int32_t>(bank.off[c]);
-    set.gain[c] = static_cast<int32_t>(bank.gain[c]);
-    set.skew[c] = static_cast<int32_t>(bank.skew[c]);
-  }
-  return set;
-}
-
 int32_t sign_extend(uint32_t v, int width) {
   const uint32_t m = 1u << (width - 1);
   return static_cast<int32_t>(((v & ((1u << width) - 1u)) ^ m) - m);
@@ -95,13 +85,13 @@ class Gen {
       resync = mode() == TIC_MODE_TRACKING && kind != tic::CoefModel::kApply;
       if (resync) {
         if (kind == tic::CoefModel::kResult) bank_before_result_ = bank_of(model_.active());
-        model_.set_active(coef_set(coef_.active), coef_.epoch);
+        model_.set_active(tic::CoefSet(coef_.active, kNumCh), coef_.epoch);
       }
     }
 
     if (in.rst_n && mode() != TIC_MODE_TRACKING) loop_.restart_schedule();
     const tic::DpOut o = model_.step(in);
-    if (resync) model_.set_active(coef_set(coef_.active), coef_.epoch);
+    if (resync) model_.set_active(tic::CoefSet(coef_.active, kNumCh), coef_.epoch);
     if (o.apb_done) last_ = o;
     if (in.rst_n) estimate(in, o, position);
     if (in.rst_n && o.apb_done && in.pwrite && !o.pslverr) write_shadow(in.paddr, in.pwdata);

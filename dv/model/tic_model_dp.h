@@ -19,6 +19,15 @@ struct CoefSet {
   std::vector<int32_t> gain;
   std::vector<int32_t> skew;
   explicit CoefSet(int num_ch = 16) : off(num_ch, 0), gain(num_ch, 0), skew(num_ch, 0) {}
+  // from a loop state or bank of wider values
+  template <typename Bank>
+  CoefSet(const Bank& bank, int num_ch) : CoefSet(num_ch) {
+    for (int c = 0; c < num_ch; ++c) {
+      off[c] = static_cast<int32_t>(bank.off[c]);
+      gain[c] = static_cast<int32_t>(bank.gain[c]);
+      skew[c] = static_cast<int32_t>(bank.skew[c]);
+    }
+  }
   bool operator==(const CoefSet& o) const {
     return off == o.off && gain == o.gain && skew == o.skew;
   }

@@ -49,16 +49,6 @@ struct Options {
   uint64_t override_at = 0;  // cycle of an override with random foreground values
 };
 
-tic::CoefSet coef_set(const tic::CoefBank& bank, int nc) {
-  tic::CoefSet set(nc);
-  for (int c = 0; c < nc; ++c) {
-    set.off[c] = static_cast<int32_t>(bank.off[c]);
-    set.gain[c] = static_cast<int32_t>(bank.gain[c]);
-    set.skew[c] = static_cast<int32_t>(bank.skew[c]);
-  }
-  return set;
-}
-
 double coherent(double freq, uint64_t n) {
   long bin = std::lround(freq * static_cast<double>(n));
   if (bin % 2 == 0) bin += 1;
@@ -149,10 +139,10 @@ class Loop {
       if (kind == tic::CoefModel::kApply) loop_.override_applied();
       if (kind == tic::CoefModel::kResult) ++results;
       resync = mode() == TIC_MODE_TRACKING && kind != tic::CoefModel::kApply;
-      if (resync) dp_.set_active(coef_set(coef_.active, o_.num_ch), coef_.epoch);
+      if (resync) dp_.set_active(tic::CoefSet(coef_.active, o_.num_ch), coef_.epoch);
     }
     const tic::DpOut out = dp_.step(in);
-    if (resync) dp_.set_active(coef_set(coef_.active, o_.num_ch), coef_.epoch);
+    if (resync) dp_.set_active(tic::CoefSet(coef_.active, o_.num_ch), coef_.epoch);
     if (out.apb_done) last_ = out;
     if (in.rst_n) estimate(in, out, position);
     if (in.rst_n && out.apb_done && in.pwrite && !out.pslverr) shadow(in.paddr, in.pwdata);

@@ -590,13 +590,7 @@ void override_mean_shift(Tb& tb) {
             raw_skew);
 
   // datapath model on the active bank over the next window
-  CoefSet set(nc);
-  for (int c = 0; c < nc; ++c) {
-    set.off[c] = static_cast<int32_t>(a.bank.off[c]);
-    set.gain[c] = static_cast<int32_t>(a.bank.gain[c]);
-    set.skew[c] = static_cast<int32_t>(a.bank.skew[c]);
-  }
-  sb.model().set_active(set, a.epoch);
+  sb.model().set_active(CoefSet(a.bank, nc), a.epoch);
   write_ctrl(tb, TIC_MODE_FROZEN, 7);
   const uint64_t compared = sb.data_compared();
   const uint64_t mismatches = sb.mismatches();

@@ -58,10 +58,19 @@ class UnitBench {
     std::printf("  %s cycle %ld: %s\n", name_.c_str(), cycle_, text);
   }
 
+  // a case that made no check fails
+  bool end() {
+    if (checks_ == 0) error("no check was made");
+    const bool ok = errors_ == 0;
+    std::printf("%s %s (%ld checks)\n", ok ? "PASS" : "FAIL", case_name().c_str(), checks_);
+    return ok;
+  }
+
  protected:
   void open_case(const std::string& name) {
     name_ = name;
     errors_ = 0;
+    checks_ = 0;
     cycle_ = 0;
   }
 
@@ -72,6 +81,7 @@ class UnitBench {
   std::mt19937 rng_;
   std::string name_;
   int errors_ = 0;
+  long checks_ = 0;
   long cycle_ = 0;
 };
 

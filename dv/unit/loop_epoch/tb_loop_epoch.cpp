@@ -124,15 +124,7 @@ class Bench : public UnitBench<Vtic_loop> {
 
   void begin(const std::string& name) {
     open_case(name);
-    checks_ = 0;
     reset();
-  }
-
-  bool end() {
-    if (checks_ == 0) error("no check was made");
-    const bool ok = errors_ == 0;
-    std::printf("%s %s (%ld checks)\n", ok ? "PASS" : "FAIL", case_name().c_str(), checks_);
-    return ok;
   }
 
   void reset() {
@@ -377,7 +369,6 @@ class Bench : public UnitBench<Vtic_loop> {
   std::vector<std::pair<int, int>> reads_;
   bool job_epoch_ = false;
   unsigned held_ = 0;
-  long checks_ = 0;
   long gs_updates_ = 0;
 };
 

@@ -158,15 +158,7 @@ class Bench : public UnitBench<Vtic_loop_solve> {
 
   void begin(const std::string& name) {
     open_case(name);
-    checks_ = 0;
     reset();
-  }
-
-  bool end() {
-    if (checks_ == 0) error("no check was made");
-    const bool ok = errors_ == 0;
-    std::printf("%s %s (%ld checks)\n", ok ? "PASS" : "FAIL", case_name().c_str(), checks_);
-    return ok;
   }
 
   void reset() {
@@ -304,7 +296,6 @@ class Bench : public UnitBench<Vtic_loop_solve> {
   int reads_[kModes][kSums] = {};
   bool reads_in_order_ = true;
   int last_mode_ = 0;
-  long checks_ = 0;
 };
 
 using Case = std::function<bool(Bench&)>;
