@@ -209,7 +209,10 @@ Gain and skew move only at runs that end an estimator epoch, so the tests
 that once relied on a gain or skew step every window (``release_irq_converged``,
 ``release_clamp_sticky``, ``release_loop_leakage``,
 ``review_override_mean_shift``) set short epochs of two blocks through EST_CFG
-and wait for runs that give a gain or skew update. Reads that follow a loop
+and wait for runs that give a gain or skew update. Below ``DATA_W`` 12 the gain
+estimate of two blocks scatters beyond the largest CONV_GAIN, so
+``release_irq_converged`` takes epochs of ``2^(1 + 2 (12 - DATA_W))`` blocks
+there. Reads that follow a loop
 run wait for the longer run that ends an epoch (:doc:`loop`). ``hold_short``
 warms up over the whole 2^24-sample budget. ``converge_noise_cold_sched``
 leaves KO to its ramp and, once the cold phase is over, writes KG and KS of
