@@ -11,13 +11,15 @@ FULL_TASKS := $(TASKS) swap
 .PHONY: all full check $(FULL_TASKS)
 
 full: $(FULL_TASKS)
-	@$(MAKE) --no-print-directory check TASKS="$(FULL_TASKS)"
+	@$(MAKE) --no-print-directory check CHECKED="$(FULL_TASKS)"
 
 all: $(TASKS)
-	@$(MAKE) --no-print-directory check TASKS="$(TASKS)"
+	@$(MAKE) --no-print-directory check CHECKED="$(TASKS)"
+
+CHECKED ?= $(TASKS)
 
 check:
-	@for task in $(TASKS); do \
+	@for task in $(CHECKED); do \
 	  grep -q 'DONE (PASS, rc=0)' $(BUILD)/$$task/logfile.txt || { echo "formal: $$task did not pass"; exit 1; }; \
 	  echo "formal: $$task $$(grep -o 'Elapsed clock time.*' $(BUILD)/$$task/logfile.txt)"; \
 	done
