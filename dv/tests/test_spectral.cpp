@@ -221,7 +221,8 @@ TIC_TEST(est_two_tone_on_mode, TIC_PERF) {
 // each of the next two epochs
 TIC_TEST(est_full_step_w20, TIC_PERF) {
   const uint64_t window = tb.window_cycles(20);
-  tb.set_cycle_limit(16 * window);
+  // eight waits for an update of up to three windows each, and the start
+  tb.set_cycle_limit(32 * window);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
   adc.randomize(kOffsetRange, kGainRange, kSkewRange);
@@ -255,8 +256,8 @@ TIC_TEST(est_full_step_w20, TIC_PERF) {
   for (int i = 0; i < 3; ++i) spur_after_next_update("cold");
   for (int i = 0; i < 3; ++i) {
     const SpurResult s = spur_after_next_update("tracking");
-    TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "tracking update %d: spur %.2f dBFS", i,
-              s.worst_dbfs);
+    TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "tracking update %d: spur %.2f dBFS (%s)", i,
+              s.worst_dbfs, s.line.c_str());
   }
   check_active(tb, env, "est_full_step_w20 tracking");
 
@@ -270,8 +271,8 @@ TIC_TEST(est_full_step_w20, TIC_PERF) {
   est_write(tb, TIC_REG_APPLY, TIC_APPLY);
   for (int i = 0; i < 2; ++i) {
     const SpurResult s = spur_after_next_update("override");
-    TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "epoch %d after the override: spur %.2f dBFS",
-              i + 1, s.worst_dbfs);
+    TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "epoch %d after the override: spur %.2f dBFS (%s)",
+              i + 1, s.worst_dbfs, s.line.c_str());
   }
   check_active(tb, env, "est_full_step_w20 override");
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
