@@ -110,7 +110,8 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | cycles: weight forming, NUM_CH 4, 8, 16 | 4,943, 4,763, 4,403 | 6,000 | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 200, 448, 1,136 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 2 min 55 s alone and 13 min beside the CI tests, the others at most 1 min | all pass | `make formal` |
-| the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 4 min 53 s | all pass | `make formal-full` |
+| the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 5 min 50 s | all pass | `make formal-full` |
+| the tests not limited to a CI build, at the nine sets of the sweep | 56 of 56 at each set | all pass | `make sweep` |
 | RTL line and branch coverage, three CI builds | 99.2% and 98.2% | 90% | `make coverage` |
 | cover points of the test plan | 58 of 58 hit | all | `make coverage` |
 | planted faults (deliberate test bugs on copies) | 53 killed, 1 proven equivalent, 2 waived of 56 | all killed or proven equivalent, at most 2 waived | `make mutants` |
@@ -138,7 +139,29 @@ with the RTL equal to the model in every case. Bold entries miss the target.
 | `converge_pulsed` | -89.3 | -86.7 | -86.7 |
 | `drift` (use case 3, target -66), worst over the ramp | -69.6 | -69.2 | -68.9 |
 
-Seeds 2 and 3 of the grid were not run on the RTL.
+Seeds 2 and 3 draw other mismatches, tones and noise (`SEED=2` and `SEED=3`
+on the same command), on the same RTL:
+
+| Test | Seed | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
+|---|---|---|---|---|
+| `est_grid_wide` | 2 | -76.8, -83.9, -80.0, -85.6 (-76.1) | **-62.8**, **-71.5**, **-67.1**, **-63.5** (-59.6) | -81.6, -80.2, -86.5, -89.2 (-77.4) |
+| `est_grid_wide` | 3 | -82.9, -80.2, -86.4, -85.5 (-74.9) | **-66.1**, -80.2, **-64.7**, **-66.8** (-62.2) | -76.8, -89.6, -85.5, -88.9 (-77.1) |
+| `est_grid_fs16` | 2 | -89.2, -75.5, -85.5, -84.6, -79.1 (-75.3) | -82.6, -74.0, -78.5, -77.0, **-63.4** (-64.0) | -72.3, -80.6, -78.9, -77.5, -72.9 (-72.3) |
+| `est_grid_fs16` | 3 | -88.9, -76.4, -92.2, -85.3, -85.8 (-73.8) | -79.6, -81.1, -75.1, -76.5, **-67.4** (-58.7) | -74.8, -79.7, -75.8, -75.9, -72.5 (-72.5) |
+| `est_grid_fs64` | 2 | -93.4, -89.1, -90.2, -91.3, **-54.4** (-54.4) | -81.6, -78.6, -79.0, -82.0, **-71.0** (-57.0) | -95.2, -94.6, -95.7, -95.0, **-52.5** (-52.5) |
+| `est_grid_fs64` | 3 | -91.0, -90.6, -86.0, -90.7, **-47.0** (-47.0) | -81.9, -78.1, -82.9, -78.9, -73.9 (-64.0) | -95.8, -91.8, -97.9, -98.6, **-51.5** (-51.5) |
+| `est_grid_fs256` | 2 | -92.7, -90.3, -87.4, -86.8, -72.8 (-72.6) | -76.0, -78.5, -82.8, -83.2, -79.5 (-58.3) | -95.8, -94.7, -93.0, -95.7, -74.8 (-74.7) |
+| `est_grid_fs256` | 3 | -91.2, -91.8, -88.0, -89.3, -88.6 (-78.8) | -78.8, -78.4, -76.8, -80.0, -77.8 (-61.2) | -92.8, -91.7, -93.3, -94.1, -76.7 (-76.7) |
+| `est_grid_tones` | 2 | -96.5 to -89.7 | -89.7 to -85.5 | -97.4 to -89.9 |
+| `est_grid_tones` | 3 | -94.3 to -92.1 | -89.8 to -85.9 | -97.6 to -85.3 |
+| `est_exact_tones` | 2 | -82.5, -86.9, -84.0 | not applicable | **-66.5**, **-63.4**, -83.8, -81.8, -89.2, -90.2 |
+| `est_exact_tones` | 3 | -89.1, -86.0, -88.3 | not applicable | **-66.2**, -85.3, -86.4, -81.9, -81.4, -90.4 |
+| `converge_noise_cold` | 2 | -78.4 | **-54.8** | -84.6 |
+| `converge_noise_cold` | 3 | -78.4 | **-56.0** | -78.5 |
+| `converge_noise_cold_sched` | 2 | -80.0 | -72.3 | -86.2 |
+| `converge_noise_cold_sched` | 3 | -84.3 | **-68.8** | -88.7 |
+| `converge_pulsed` | 2 | -92.2 | -86.1 | -84.3 |
+| `converge_pulsed` | 3 | -91.3 | -83.8 | -86.7 |
 
 `make study` runs the estimator in double precision on the block's timeline
 over the use case 2 grid at the three CI builds and three seeds;
@@ -155,49 +178,41 @@ module's own, without the modules below it. A RAM macro counts as one cell.
 The slack of a unit is the worst over the register and macro inputs inside
 it, so the `tic_stats` figure includes its estimator modules.
 
-The figures below are of the RTL before the four-term Blackman-Harris window
-and the last two drop rules of the estimator, which change the window table
-of `tic_est_fft` and add one flag from `tic_qual_sub` to `tic_est_ctrl`.
+| Module | Cells (8, 12, 15) | Setup slack (8, 12, 15) | Cells (16, 14, 23) | Setup slack (16, 14, 23) |
+|---|---|---|---|---|
+| `tic_ingest` | 36,689 | +1,410.3 ps | 45,922 | +1,322.3 ps |
+| `tic_diff` | 82,357 | +1,492.3 ps | 109,031 | +1,417.3 ps |
+| `tic_stats` | 75,989 | +1,101.4 ps | 103,909 | +1,337.6 ps |
+| `tic_est_ctrl` (in `tic_stats`) | 67,178 | +1,101.4 ps | 124,774 | +1,470.9 ps |
+| `tic_est_fft` (in `tic_stats`) | 22,077 | +1,468.7 ps | 22,217 | +1,454.0 ps |
+| `tic_est_xspec` (in `tic_stats`) | 154,253 | +1,352.1 ps | 196,207 | +1,337.6 ps |
+| `tic_est_weight` (in `tic_stats`) | 4,046 | +2,207.5 ps | 4,033 | +2,107.8 ps |
+| `tic_qual` | 18,086 | +1,393.2 ps | 20,177 | +1,347.7 ps |
+| `tic_qual_sub` (in `tic_qual`) | 13,564 | | 17,610 | |
+| `tic_loop` | 49,326 | +1,061.0 ps | 65,249 | +1,334.9 ps |
+| `tic_coef` | 8,469 | +1,767.2 ps | 15,844 | +1,780.7 ps |
+| `tic_regs` | 8,292 | +1,163.1 ps | 14,583 | +1,089.1 ps |
+| `tic_top` | 21 | | 21 | |
+| whole block | 540,347 | | 739,577 | |
+| inputs to outputs | | +311.5 ps | | +223.6 ps |
 
-| Module | Cells (8, 12, 15) | Setup slack (8, 12, 15) |
-|---|---|---|
-| `tic_ingest` | 36,689 | +1,410.3 ps |
-| `tic_diff` | 82,357 | +1,492.3 ps |
-| `tic_stats` | 75,884 | +1,101.4 ps |
-| `tic_est_ctrl` (in `tic_stats`) | 67,262 | +1,101.4 ps |
-| `tic_est_fft` (in `tic_stats`) | 22,129 | +1,313.9 ps |
-| `tic_est_xspec` (in `tic_stats`) | 154,481 | +1,412.3 ps |
-| `tic_est_weight` (in `tic_stats`) | 4,046 | +2,207.5 ps |
-| `tic_qual` | 18,086 | +1,487.0 ps |
-| `tic_qual_sub` (in `tic_qual`) | 13,480 | |
-| `tic_loop` | 49,326 | +1,061.0 ps |
-| `tic_coef` | 8,469 | +1,767.2 ps |
-| `tic_regs` | 8,292 | +1,163.1 ps |
-| `tic_top` | 21 | |
-| whole block | 540,522 | |
-| inputs to outputs | | +311.5 ps |
-
-The build has five macros: two `fakeram7_128x64` and one `fakeram7_64x256`
+Both builds have five macros: two `fakeram7_128x64` and one `fakeram7_64x256`
 in `tic_est_fft`, and two `fakeram7_256x32` in `tic_est_weight`. Every slack
 is positive. The worst paths of `tic_coef` and `tic_regs` start at the APB
-inputs, and their register-to-register slack is +2,480.6 and +2,132.0 ps.
-At the largest build (16, 14, 23) the same RTL gave 739,032 cells in all:
-`tic_ingest` 45,922, `tic_diff` 109,031, `tic_stats` 102,985, `tic_est_ctrl`
-125,520, `tic_est_fft` 22,126, `tic_est_xspec` 196,123, `tic_est_weight`
-4,033, `tic_qual` 20,214, `tic_qual_sub` 17,713, `tic_loop` 64,917,
-`tic_coef` 15,844, `tic_regs` 14,583 and `tic_top` 21, with the same five
-macros. Its timing run did not finish, so no slack of the largest build is
-given.
+inputs, and their register-to-register slack is +2,480.6 and +2,132.0 ps at
+the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
+48 minutes on the default build and 64 on the largest.
 
 ## Known issues
 
-- Use case 2 is missed on the inputs in bold in the table above, each
-  measured once, at seed 1. The perf tests that check them fail.
+- Use case 2 is missed on the inputs in bold in the two tables above. The
+  perf tests that check them fail.
   - Noise bands at 0.37 fs contain 3 fs/8, and signal there cannot be told
-    from an offset. The worst probe is the offset line at 3 fs/8 (-53.2 and
-    -60.8 dBFS for fs/64 wide at the default and large builds, -67.2 for
-    fs/16 wide at the default build). An image at the upper edge of the
-    fs/16 band leaves -65.6 dBFS at the small build. Gain and skew now update
+    from an offset. The worst probe is the offset line at 3 fs/8 (-47.0 to
+    -54.4 dBFS for fs/64 wide at the default build and -51.5 to -60.8 at the
+    large build over the three seeds, -67.2 for fs/16 wide at the default
+    build at seed 1). An image at the upper edge of the fs/16 band leaves
+    -63.4 to -67.4 dBFS at the small build. Gain and skew now update
     on these bands because a tone-gated word no longer drops an estimator
     capture (DR-18). Before that change no epoch ended and the images stayed
     at -38 to -42 dBFS.
@@ -205,13 +220,15 @@ given.
     frequencies where the loop converged, on wide bands and in
     `converge_noise_cold` and `converge_noise_cold_sched`, as the study also
     found.
-  - Tones whose images share bins stay below target at NUM_CH 16 (fs/32,
-    3 fs/32 and 5 fs/32). Neither a joint solve nor a hold of the modes that
-    share bins is built (DR-20). The four-term Blackman-Harris window made
-    these three worse than the Blackman window (-64.4, -65.5 and -67.8 dBFS
-    before). Exact fs/16 at NUM_CH 8 passes at seed 1 (-75.5 dBFS), but the
-    bit-exact closed loop (`closed_loop --tone 0.0625 --seed N` of
-    `make -C dv/modelrun`) gives -31.6 to -83.8 dBFS at seeds 2 to 6.
+  - Tones whose images share bins miss the target at NUM_CH 16: fs/32 at
+    every seed (-55.3 to -66.5 dBFS), 3 fs/32 at seeds 1 and 2 and 5 fs/32
+    at seed 1. Neither a joint solve nor a hold of the modes that share bins
+    is built (DR-20). The four-term Blackman-Harris window made the seed 1
+    figures worse than the Blackman window (-64.4, -65.5 and -67.8 dBFS
+    before). Exact fs/16, 3 fs/16 and 5 fs/16 at NUM_CH 8 pass at the three
+    seeds, but the bit-exact closed loop (`closed_loop --tone 0.0625 --seed
+    N` of `make -C dv/modelrun`) gives -31.6 to -83.8 dBFS for fs/16 at
+    seeds 2 to 6, which draw other mismatches than the perf test.
 - A coherent tone within about 0.0035 fs of a multiple of fs / (2 NUM_CH)
   can still bias a mode, because the edge of its main lobe falls on pairs
   with a weight. `tone_bias --scan` (`make -C dv/modelrun bias`, one epoch on
@@ -226,22 +243,25 @@ given.
 - Use case 4 is missed on alternating tones at NUM_CH 8 and 16. The
   qualifier passes an odd multiple of fs/(2 NUM_CH) there, and the estimator
   holds none of the modes whose images share its bins (DR-20). `hold_all`
-  (perf, seed 1, Blackman window) moved gain by up to 20,227 and skew by up
-  to 1,941 units at the default build and 22,905 and 2,184 at the large
-  build, against limits of 157 and 13. The spur target returned within 2^24
-  samples in every case except fs/32 at the large build (-71.6 dBFS). The
-  small build passed every case. At the large build the epoch updates on
-  normal input after 15 fs/32 moved skew by 13 units, the whole limit.
+  (perf, seed 1) moved gain by up to 20,157 and skew by up to 1,937 units at
+  the default build (fs/16, 3 fs/16 and 5 fs/16, not 7 fs/16) and by up to
+  22,854 and 1,982 at the large build (every odd multiple of fs/32), against
+  limits of 157 and 13. Every other blind input stays within the limits,
+  the spur target returned within 2^24 samples after every case (worst
+  -76.9 dBFS), and the small build passes the whole test.
 - The study's choice of one block per 1,024 word slots is not built, because
   it needs twice the transform and cross-spectral rate. With the block's
   2,048 slots the study misses drift with noise at (8, 12, 15) (-60.5
   against -66 dBFS) and is 0.3 dB from the target on the whole band
   (`make study SET=taper BUILDS=1`).
+- A capture is dropped when one of its 32 words is invalid, so a stream
+  with `i_valid` low on one word in ten never holds a whole capture, and gain
+  and skew are never updated. `converge_drop` (perf, seed 1) leaves the
+  mode-3 image of its cold start at -41.7 dBFS at the default build.
 - Two tones whose difference or sum is fs/NUM_CH bias gain and skew, and no
-  blind test catches them. `est_two_tone_on_mode` left -47.0 (difference)
-  and -34.1 dBFS (sum) at the default build, -50.9 and -25.4 at the small
-  and -51.8 and -44.9 at the large build, with the Blackman window and the
-  earlier drop rules.
+  blind test catches them. `est_two_tone_on_mode` (perf, seed 1) leaves
+  -47.7 (difference) and -34.8 dBFS (sum) at the default build, -50.8 and
+  -25.8 at the small and -51.7 and -44.7 at the large build.
 - The offset ramp's first update takes the mean of one window. At DATA_W 14
   with noise at a quarter of full scale that mean scatters by about 1.5 LSB,
   so a start offset within 1.5 LSB of the range edge can touch the clamp and
