@@ -79,7 +79,8 @@ First review
      - The snapshot carries its own WIN_LOG2 and accepted count, and the loop
        normalises by the count.
      - ``window_rewrite_24_12`` (perf), ``window_rewrite_12_24``,
-       ``stats_long_window`` (perf), ``converge_drop`` (perf)
+       ``stats_long_window`` (perf), ``converge_drop`` (perf; its spur
+       target is missed because no estimator capture is whole, known issue)
    * - DR-9 size against layout
      - About 110,000 to 187,000 cells cannot be routed whole within the
        machine's memory and time.
