@@ -114,6 +114,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | the tests not limited to a CI build, at the nine sets of the sweep | 56 of 56 at each set | all pass | `make sweep` |
 | RTL line and branch coverage, three CI builds | 99.2% and 98.2% | 90% | `make coverage` |
 | cover points of the test plan | 58 of 58 hit | all | `make coverage` |
+| synthesized default build in Icarus from unknown state | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles, in 72 minutes | both checks pass | `make gates` |
 | planted faults (deliberate test bugs on copies) | 53 killed, 1 proven equivalent, 2 waived of 56 | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
 ### Use case 2 on the RTL
@@ -288,20 +289,20 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
   sweep`, and the perf tests outside the table (`hold_all`,
   `est_two_tone_on_mode` and the older converge, hold, review and window
   rewrite runs).
-- Layout (`make pnr`, default build, WC and BC) has routed `tic_est_weight`
-  with 0 DRC errors, +1,513.7 ps setup and +22.4 ps hold slack. `tic_stats`
-  has never been routed whole: its release 1.0 netlist reached 19.7 GB in
-  the detailed router with three threads, beyond the machine's 23 GB, so the
-  spectral path is laid out unit by unit. Of
-  its units, `tic_est_fft` reached the second optimization pass of the
-  detailed router (5,612 violations down to 911) and `tic_qual` the first
-  (887 violations at 30%, global route with +702 ps setup slack) before
-  they were stopped, so neither has a routed figure. `tic_loop` was not
-  laid out again; its earlier run had 6,348 violations after 51 minutes.
-- `make gates` (at the RTL of the release before the window and drop-rule
-  changes) passed its RTL run. The synthesized netlist in Icarus matched the
-  model with no unknown output through cycle 1,500 of 6,450, where it was
-  stopped after 40 minutes, so the gate-level run has not finished.
+- Layout (`make pnr UNIT=<unit>`, default build, WC and BC) of the units
+  changed in this release: `tic_qual` (with the 13-bit statistics delay)
+  routes 35,004 nets with 0 DRC errors, +798.2 ps setup and +21.4 ps hold
+  slack, and `tic_est_weight` with 0 DRC errors, +1,513.7 ps and +22.4 ps.
+  `tic_est_fft` routes 22,596 nets with 0 DRC errors and +1,096.2 ps setup
+  slack, but misses hold by 3.9 ps at the BC corner, from a capture register
+  to the write data of its `fakeram7_64x256` (`make pnr` fails on it). The
+  flow's hold repair has no margin set for the macro inputs, and a run with
+  one was not made. `tic_stats` has never been routed whole: its release 1.0
+  netlist reached 19.7 GB in the detailed router with three threads, beyond
+  the machine's 23 GB, so its spectral path is laid out unit by unit, and
+  `tic_est_xspec`, `tic_est_ctrl` and the rest of `tic_stats` have not been
+  laid out. `tic_loop` was not laid out again; its earlier run had 6,348
+  violations after 51 minutes.
 - `tic_est_xspec` keeps its two spectrum buffers and its weights in
   flip-flops (each bank is at most 4,096 bits), 154,481 cells at the default
   build, more than half of the spectral path. A split stage that emits bins
