@@ -331,8 +331,8 @@ timeline, and its figures are in :doc:`estimator`.
        blocks in flight, and gain and skew change only at runs that end an
        epoch.
      - ``est_drop_rules``, ``est_counters``, ``make -C dv/unit/est_ctrl test``,
-       ``est_full_step_w20`` (perf, small build; at the default build the
-       first epoch after its override leaves -59.3 dBFS, known issue)
+       ``est_full_step_w20`` (perf; the first epoch after its override
+       leaves -59.3 to -64.5 dBFS at the three builds, known issue)
    * - DR-20 tones whose images share bins
      - A tone at exactly fs/16 at NUM_CH 8 puts the images of two modes on one
        bin, and separate solves with a full step flip the spur.

@@ -259,19 +259,18 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
   with `i_valid` low on one word in ten never holds a whole capture, and gain
   and skew are never updated. `converge_drop` (perf, seed 1) leaves the
   mode-3 image of its cold start at -41.7 dBFS at the default build.
-- `est_full_step_w20` (perf, DR-19) fails at the default build. With full
+- `est_full_step_w20` (perf, DR-19) fails at the three builds. With full
   steps and one window per epoch at WIN_LOG2 20, a random override half way
-  into an epoch leaves the mode-3 image at -59.3 dBFS after the first epoch
-  and -72.3 dBFS after the second, against -72 after each. The same test's
-  first update after the cold start leaves -46.6 dBFS, which it does not
-  check. A full step is not a whole Gauss-Newton step on this tone (0.0547
-  fs). The bit-exact closed loop of the same start (`closed_loop --win-log2
-  20 --tone 0.054703 --kg-cold 0 --ks-cold 0 --kg 0 --ks 0 --trace
-  --samples 67108864`) cuts the largest gain residual from 3% to 1,898,
-  429 and 134 ppm over its first three updates, and the largest skew
-  residual from 0.5% to 0.52%, 0.12% and 0.066% of a sample period, so one
-  epoch after a large override cannot reach the target. Why the skew barely
-  moves at the first update was not traced.
+  into an epoch leaves -59.3 dBFS (mode-3 image) at the default build,
+  -64.5 (mode-7 image) at the large and -63.1 (offset line at fs/4) at the
+  small build after the first epoch, and -72.3, -86.4 and -69.3 dBFS after
+  the second, against -72 after each. A full gain and skew step is not a whole Gauss-Newton step on this tone (0.0547 fs): the
+  bit-exact closed loop of the same start (`closed_loop --win-log2 20
+  --tone 0.054703 --kg-cold 0 --ks-cold 0 --kg 0 --ks 0 --trace --samples
+  67108864`) cuts the largest gain residual from 3% to 1,898, 429 and 134
+  ppm over its first three updates, and the largest skew residual from a
+  drawn 0.5% to 0.52%, 0.12% and 0.066% of a sample period. Why the skew
+  barely moves at the first update was not traced.
 - Two tones whose difference or sum is fs/NUM_CH bias gain and skew, and no
   blind test catches them. `est_two_tone_on_mode` (perf, seed 1) leaves
   -47.7 (difference) and -34.8 dBFS (sum) at the default build, -50.8 and
