@@ -284,10 +284,14 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
 - The model takes the lengths of the cross-spectral pass and of weight
   forming from the unit benches, so a change of either needs the model's two
   tables changed with it.
-- Not run on this release: seeds 2 and 3 of the grid on the RTL, `make
-  sweep`, and the perf tests outside the table (`hold_all`,
-  `est_two_tone_on_mode` and the older converge, hold, review and window
-  rewrite runs).
+- The tests of `make perf` (seed 1, every CI and perf test of a build) fail
+  6 of 89 at the default build, 8 of 84 at the large and 7 of 84 at the
+  small build. Each failure is one of the items above: the bold entries of
+  the use case 2 table, `hold_all`, `converge_drop`, `est_full_step_w20`,
+  `est_two_tone_on_mode`, and at the large build `cold_offset_range_large`
+  and `cold_offset_range_on_mode`. `est_full_step_w20` was run again after
+  its cycle limit was raised, alone at each build. Every other perf test
+  passes.
 - Layout (`make pnr UNIT=<unit>`, default build, WC and BC) of the units
   changed in this release: `tic_qual` (with the 13-bit statistics delay)
   routes 35,004 nets with 0 DRC errors, +798.2 ps setup and +21.4 ps hold
