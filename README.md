@@ -264,8 +264,9 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
   into an epoch leaves -59.3 dBFS (mode-3 image) at the default build,
   -64.5 (mode-7 image) at the large and -63.1 (offset line at fs/4) at the
   small build after the first epoch, and -72.3, -86.4 and -69.3 dBFS after
-  the second, against -72 after each. A full gain and skew step is not a whole Gauss-Newton step on this tone (0.0547 fs): the
-  bit-exact closed loop of the same start (`closed_loop --win-log2 20
+  the second, against -72 after each. A full gain and skew step is not a
+  whole Gauss-Newton step on this tone (0.0547 fs): the bit-exact closed
+  loop of the same start (`closed_loop --win-log2 20
   --tone 0.054703 --kg-cold 0 --ks-cold 0 --kg 0 --ks 0 --trace --samples
   67108864`) cuts the largest gain residual from 3% to 1,898, 429 and 134
   ppm over its first three updates, and the largest skew residual from a
@@ -287,7 +288,7 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
 - The tests of `make perf` (seed 1, every CI and perf test of a build) fail
   6 of 89 at the default build, 8 of 84 at the large and 7 of 84 at the
   small build. Each failure is one of the items above: the bold entries of
-  the use case 2 table, `hold_all`, `converge_drop`, `est_full_step_w20`,
+  the use case 2 tables, `hold_all`, `converge_drop`, `est_full_step_w20`,
   `est_two_tone_on_mode`, and at the large build `cold_offset_range_large`
   and `cold_offset_range_on_mode`. `est_full_step_w20` was run again after
   its cycle limit was raised, alone at each build. Every other perf test
@@ -307,7 +308,7 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
   laid out. `tic_loop` was not laid out again; its earlier run had 6,348
   violations after 51 minutes.
 - `tic_est_xspec` keeps its two spectrum buffers and its weights in
-  flip-flops (each bank is at most 4,096 bits), 154,481 cells at the default
+  flip-flops (each bank is at most 4,096 bits), 154,253 cells at the default
   build, more than half of the spectral path. A split stage that emits bins
   in the order of the pass would let the buffers move to RAM macros.
 - Under synthesis `tic_ram_sp` keeps a copy of the last word read (336
@@ -318,8 +319,8 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
-- The uncut swap proof has finished in 2 to 5 minutes in five runs (4 min
-  53 s in the last `make formal-full`) and had not finished after 12
+- The uncut swap proof has finished in 2 to 6 minutes in six runs (5 min
+  50 s in the last `make formal-full`) and had not finished after 12
   minutes in another, so CI relies on `swap_window` with `spacing`.
 - The formal wrappers bind to internal signal names of `tic_coef`,
   `tic_ingest` and `tic_diff`, so a rename breaks the proofs.
