@@ -109,7 +109,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 1,142, 2,002, 1,850 | 2,040 | `make -C dv/unit/est_xspec test` |
 | cycles: weight forming, NUM_CH 4, 8, 16 | 4,943, 4,763, 4,403 | 6,000 | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 200, 448, 1,136 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
-| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 2 min 55 s alone and 13 min beside the CI tests, the others at most 1 min | all pass | `make formal` |
+| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 2 min 36 s in `make formal-full` and 5 min 30 s beside the CI tests, the others at most 1 min | all pass | `make formal` |
 | the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 5 min 50 s | all pass | `make formal-full` |
 | the tests not limited to a CI build, at the nine sets of the sweep | 56 of 56 at each set | all pass | `make sweep` |
 | RTL line and branch coverage, three CI builds | 99.2% and 98.2% | 90% | `make coverage` |
