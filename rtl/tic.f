@@ -16,6 +16,7 @@ rtl/tic_ram_sp.sv
 rtl/tic_est_fft_cap.sv
 rtl/tic_est_fft_win.sv
 rtl/tic_est_fft_bfly.sv
+rtl/tic_est_fft_split.sv
 rtl/tic_est_fft.sv
 rtl/tic_est_weight.sv
 rtl/tic_est_xspec_lane.sv

@@ -1,6 +1,8 @@
 module tic_est_fft
   import tic_pkg::*;
-(
+#(
+    parameter int NUM_CH = 8
+) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
     input  logic                                    i_cap_we,
@@ -8,410 +10,509 @@ module tic_est_fft
     input  logic      [         LANES-1:0][S_W-1:0] i_cap_data,
     input  logic                                    i_start,
     output logic                                    o_busy,
-    output logic                                    o_bin_valid,
-    output logic      [ EST_BIN_IDX_W-1:0]          o_bin_idx,
-    output est_cplx_t                               o_bin_lo,
-    output est_cplx_t                               o_bin_hi,
-    output logic      [     EST_EXP_W-1:0]          o_bin_exp
+    output logic                                    o_row_valid,
+    output logic      [ EST_ROW_IDX_W-1:0]          o_row_idx,
+    output est_cplx_t [        NUM_CH-1:0]          o_row,
+    output logic      [     EST_EXP_W-1:0]          o_row_exp
 );
 
-  localparam int STAGES = 8;
-  localparam int POINTS = 256;
-  localparam int HALF = POINTS / 2;
-  localparam int BUF_DEPTH = HALF;
-  localparam int BUF_ADDR_W = $clog2(BUF_DEPTH);
-  localparam int BUF_W = 2 * $bits(est_cplx_t);
-  localparam int STAGE_W = 4;
-  localparam int GROUP_W = 7;
-  localparam int SLOT_W = 4;
-  localparam int CAP_POINTS = LANES / 2;
+  localparam int POINT_W = $bits(est_cplx_t);
+  localparam int WORD_POINTS = 8;
+  localparam int WORD_W = WORD_POINTS * POINT_W;
+  localparam int CHUNK_W = WORD_W / 2;
   localparam int CAP_W = LANES * S_W;
-  localparam int INDEX_W = BUF_ADDR_W;
-  localparam int CAP_GROUPS = (1 << EST_WORDS_LOG2) / 2;
+  localparam int WORD_IDX_W = EST_WORDS_LOG2;
+  localparam int WORDS = 1 << WORD_IDX_W;
+  localparam int ADDR_W = WORD_IDX_W + 1;
+  localparam int SAMPLES = 8;
+  localparam int WIN_INDEX_W = EST_WORDS_LOG2 + LANE_W - $clog2(SAMPLES);
+  localparam int HALF_ROW = NUM_CH / 2;
+  localparam int SPACING = 512 / NUM_CH;
+  localparam int STAGES = 8;
+  localparam int STAGE_W = $clog2(STAGES);
+  localparam int BFLY_IDX_W = EST_BIN_IDX_W - 1;
+  localparam int PASS_W = 4;
+  localparam int TAU_W = 7;
+  localparam int SPLIT_PASS = STAGES + 1;
 
-  // the first stage reads a word of sixteen samples from each half of the capture
-  // buffer and runs its eight butterflies over nine slots, once without the
-  // butterflies to find the range of x; the later stages and the split stage
-  // read two words of two points for two butterflies
-  localparam logic [SLOT_W-1:0] CAP_LAST_SLOT = SLOT_W'(CAP_POINTS);
-  localparam logic [GROUP_W-1:0] CAP_LAST_GROUP = GROUP_W'(CAP_GROUPS - 1);
-  localparam logic [GROUP_W-1:0] STAGE_LAST_GROUP = GROUP_W'(HALF / 2 - 1);
-  localparam logic [GROUP_W-1:0] SPLIT_LAST_GROUP = GROUP_W'(HALF / 2);
-  localparam logic [STAGE_W-1:0] SPLIT_STAGE = STAGE_W'(STAGES);
+  // pass schedule, reads at even cycles of a pass and writes at odd ones
+  localparam int WIN_LATENCY = 3;
+  localparam int BFLY_LATENCY = 5;
+  localparam int READ_CYCLES = 2 * WORDS;
+  localparam int WIN_ISSUE = 1;
+  localparam int PAIR_ISSUE = 3;
+  localparam int STAGE_GROUPS = WORDS / 2;
+  localparam int SPLIT_GROUPS = WORDS / 2 + 1;
+  localparam int SPLIT_LAST_SLOTS = (NUM_CH == 16) ? 4 : 2;
+  localparam logic [TAU_W-1:0] WINDOW_LAST = TAU_W'(READ_CYCLES + WIN_ISSUE + WIN_LATENCY - 1);
+  localparam logic [TAU_W-1:0] STAGE_LAST = TAU_W'(4 * STAGE_GROUPS + PAIR_ISSUE + BFLY_LATENCY - 1);
+  localparam logic [TAU_W-1:0] SPLIT_LAST =
+      TAU_W'(4 * (SPLIT_GROUPS - 1) + PAIR_ISSUE + SPLIT_LAST_SLOTS + BFLY_LATENCY);
 
   typedef enum logic [1:0] {
     ST_IDLE,
-    ST_CAPTURE,
-    ST_RUN,
-    ST_DRAIN
+    ST_WAIT,
+    ST_RUN
   } state_e;
 
+  // close marks the second half of a word, or the last entries of a row
   typedef struct packed {
-    logic               valid;
-    logic [GROUP_W-1:0] group;
-    logic [SLOT_W-1:0]  slot;
-  } cursor_t;
+    logic                     close;
+    logic [EST_ROW_IDX_W-1:0] index;
+    logic [1:0]               pair;
+  } tag_t;
 
-  function automatic logic [BUF_ADDR_W-1:0] bitrev(input logic [BUF_ADDR_W-1:0] value);
-    for (int b = 0; b < BUF_ADDR_W; b++) begin
-      bitrev[b] = value[BUF_ADDR_W-1-b];
-    end
-  endfunction
+  typedef struct packed {
+    logic                  close;
+    logic [WORD_IDX_W-1:0] word;
+  } win_tag_t;
 
   function automatic logic [1:0] stage_shift(input logic above13, input logic above14);
     return above14 ? 2'd2 : above13 ? 2'd1 : 2'd0;
   endfunction
 
-  // capture buffer
-  logic                               cap_rd_en;
-  logic [EST_WORDS_LOG2-1:0]          cap_rd_addr;
-  logic [         LANES-1:0][S_W-1:0] cap_rdata;
-  logic                               cap_pending;
+  function automatic logic [WORD_IDX_W-1:0] bitrev(input logic [WORD_IDX_W-1:0] value);
+    for (int b = 0; b < WORD_IDX_W; b++) begin
+      bitrev[b] = value[WORD_IDX_W-1-b];
+    end
+  endfunction
 
-  tic_est_fft_cap u_cap (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_cap_we  (i_cap_we),
-      .i_cap_addr(i_cap_addr),
-      .i_cap_data(i_cap_data),
-      .i_rd_en   (cap_rd_en),
-      .i_rd_addr (cap_rd_addr),
-      .o_rd_data (cap_rdata),
-      .o_pending (cap_pending)
-  );
+  function automatic est_cplx_t point(input logic [WORD_W-1:0] word, input logic [2:0] index);
+    return word[POINT_W*index+:POINT_W];
+  endfunction
+
+  if (NUM_CH != 4 && NUM_CH != 8 && NUM_CH != 16) begin : g_bad_num_ch
+    $fatal(1, "tic_est_fft supports NUM_CH 4, 8 and 16, not %0d", NUM_CH);
+  end
 
   // sequencer
-  state_e                        state_r;
-  logic      [      STAGE_W-1:0] stage_r;
-  logic      [      GROUP_W-1:0] group_r;
-  logic      [       SLOT_W-1:0] slot_r;
-  logic      [              1:0] sg_r;
-  logic      [    EST_EXP_W-1:0] exp_r;
-  logic                          range_r;
-  logic                          above13_r;
-  logic                          above14_r;
-  logic                          first_stage;
-  logic                          split_stage;
-  logic      [       SLOT_W-1:0] last_slot;
-  logic      [      GROUP_W-1:0] last_group;
-  logic                          cursor_end;
-  logic                          pipe_empty;
-  logic      [              1:0] next_sg;
+  state_e                 state_r;
+  logic   [   PASS_W-1:0] pass_r;
+  logic   [    TAU_W-1:0] tau_r;
+  logic   [          1:0] sg_r;
+  logic   [EST_EXP_W-1:0] exp_r;
+  logic                   above13_r;
+  logic                   above14_r;
+  logic                   running;
+  logic                   window_pass;
+  logic                   split_pass;
+  logic                   stage_pass;
+  logic   [    TAU_W-1:0] pass_last;
+  logic                   pass_end;
+  logic   [          1:0] next_sg;
 
-  logic                          win_busy;
-  logic                          win_valid;
-  logic                          x_above13;
-  logic                          x_above14;
-  logic                          bf_busy;
-  logic                          bf_valid;
-  logic                          bf_split;
-  logic      [EST_BIN_IDX_W-1:0] bf_tag;
-  est_cplx_t                     bf_lo;
-  est_cplx_t                     bf_hi;
-  logic                          bf_above13;
-  logic                          bf_above14;
+  logic                   out_valid;
+  logic                   out_above13;
+  logic                   out_above14;
 
-  cursor_t                       cur1_r;
-  cursor_t                       cur2_r;
-
-  assign first_stage = (stage_r == '0);
-  assign split_stage = (stage_r == SPLIT_STAGE);
-  assign last_slot = first_stage ? CAP_LAST_SLOT : SLOT_W'(1);
-  assign last_group = first_stage ? CAP_LAST_GROUP :
-                      split_stage ? SPLIT_LAST_GROUP : STAGE_LAST_GROUP;
-  assign cursor_end = (slot_r == last_slot) && (group_r == last_group);
-  assign pipe_empty = !cur1_r.valid && !cur2_r.valid && !win_busy && !bf_busy;
-  assign next_sg = stage_shift(above13_r, above14_r);
+  assign running     = (state_r == ST_RUN);
+  assign window_pass = (pass_r == '0);
+  assign split_pass  = (pass_r == PASS_W'(SPLIT_PASS));
+  assign stage_pass  = !window_pass && !split_pass;
+  assign pass_last   = window_pass ? WINDOW_LAST : split_pass ? SPLIT_LAST : STAGE_LAST;
+  assign pass_end    = running && (tau_r == pass_last);
+  assign next_sg     = stage_shift(above13_r, above14_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= ST_IDLE;
-      stage_r   <= '0;
-      group_r   <= '0;
-      slot_r    <= '0;
+      pass_r    <= '0;
+      tau_r     <= '0;
       sg_r      <= '0;
       exp_r     <= '0;
-      range_r   <= 1'b0;
       above13_r <= 1'b0;
       above14_r <= 1'b0;
     end else begin
-      if (bf_valid && !bf_split) begin
-        above13_r <= above13_r || bf_above13;
-        above14_r <= above14_r || bf_above14;
+      if (out_valid) begin
+        above13_r <= above13_r || out_above13;
+        above14_r <= above14_r || out_above14;
       end
-      if (win_valid && range_r) begin
-        above13_r <= above13_r || x_above13;
-        above14_r <= above14_r || x_above14;
+
+      // the shift of a stage comes from the range of everything the pass before wrote
+      if (running && tau_r == '0) begin
+        above13_r <= 1'b0;
+        above14_r <= 1'b0;
+        if (window_pass) begin
+          sg_r  <= '0;
+          exp_r <= '0;
+        end else begin
+          sg_r  <= next_sg;
+          exp_r <= exp_r + EST_EXP_W'(next_sg);
+        end
       end
+
       case (state_r)
         ST_IDLE: begin
           if (i_start) begin
-            state_r <= ST_CAPTURE;
+            state_r <= ST_WAIT;
           end
         end
-        ST_CAPTURE: begin
-          if (!cap_pending) begin
-            state_r   <= ST_RUN;
-            stage_r   <= '0;
-            group_r   <= '0;
-            slot_r    <= '0;
-            range_r   <= 1'b1;
-            above13_r <= 1'b0;
-            above14_r <= 1'b0;
-          end
-        end
-        ST_RUN: begin
-          if (cursor_end) begin
-            state_r <= ST_DRAIN;
-          end else if (slot_r == last_slot) begin
-            slot_r  <= '0;
-            group_r <= group_r + 1'b1;
-          end else begin
-            slot_r <= slot_r + 1'b1;
-          end
+        ST_WAIT: begin
+          state_r <= ST_RUN;
+          pass_r  <= '0;
+          tau_r   <= '0;
         end
         default: begin
-          if (pipe_empty) begin
-            if (range_r) begin
-              state_r   <= ST_RUN;
-              range_r   <= 1'b0;
-              group_r   <= '0;
-              slot_r    <= '0;
-              sg_r      <= next_sg;
-              exp_r     <= EST_EXP_W'(next_sg);
-              above13_r <= 1'b0;
-              above14_r <= 1'b0;
-            end else if (split_stage) begin
+          if (pass_end) begin
+            tau_r <= '0;
+            if (split_pass) begin
               state_r <= ST_IDLE;
             end else begin
-              state_r   <= ST_RUN;
-              stage_r   <= stage_r + 1'b1;
-              group_r   <= '0;
-              slot_r    <= '0;
-              sg_r      <= next_sg;
-              exp_r     <= exp_r + EST_EXP_W'(next_sg);
-              above13_r <= 1'b0;
-              above14_r <= 1'b0;
+              pass_r <= pass_r + 1'b1;
             end
+          end else begin
+            tau_r <= tau_r + 1'b1;
           end
         end
       endcase
     end
   end
 
-  // reads
-  logic                  buf_rd_en;
-  logic [BUF_ADDR_W-1:0] buf_rd_addr;
+  // reads: the window pass reads capture word w at 2 w, stage group k reads words
+  // k and k + 16 at 4 k and 4 k + 2, split group g reads the words that hold Z[q]
+  // for q = g and q = -g mod 32
+  logic                  rd_en;
+  logic [    ADDR_W-1:0] rd_addr;
+  logic [WORD_IDX_W-1:0] rd_group;
+
+  assign rd_group = tau_r[WORD_IDX_W+1:2];
 
   always_comb begin
-    cap_rd_en   = (state_r == ST_RUN) && first_stage;
-    cap_rd_addr = {slot_r != '0, group_r[EST_WORDS_LOG2-2:0]};
-    buf_rd_en   = (state_r == ST_RUN) && !first_stage;
-    if (split_stage) begin
-      buf_rd_addr = (slot_r == '0) ? bitrev(group_r) : bitrev(-group_r);
-    end else begin
-      buf_rd_addr = {slot_r[0], group_r[BUF_ADDR_W-2:0]};
+    rd_en   = 1'b0;
+    rd_addr = '0;
+    if (running && !tau_r[0]) begin
+      if (window_pass) begin
+        rd_en   = (int'(tau_r) < READ_CYCLES);
+        rd_addr = {1'b0, tau_r[WORD_IDX_W:1]};
+      end else if (stage_pass) begin
+        rd_en   = (int'(tau_r) < READ_CYCLES);
+        rd_addr = {pass_r[0], tau_r[1], tau_r[WORD_IDX_W:2]};
+      end else begin
+        rd_en   = (int'(tau_r) < 4 * SPLIT_GROUPS);
+        rd_addr = {1'b1, bitrev(tau_r[1] ? WORD_IDX_W'(-rd_group) : rd_group)};
+      end
     end
   end
+
+  // capture and working memory
+  logic              wr_en;
+  logic [ADDR_W-1:0] wr_addr;
+  logic [WORD_W-1:0] wr_data;
+  logic [WORD_W-1:0] ram_rdata;
+
+  tic_est_fft_cap #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(WORD_W)
+  ) u_cap (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_cap_we  (i_cap_we),
+      .i_cap_addr(i_cap_addr),
+      .i_cap_data(i_cap_data),
+      .i_rd_en   (rd_en),
+      .i_rd_addr (rd_addr),
+      .i_wr_en   (wr_en),
+      .i_wr_addr (wr_addr),
+      .i_wr_data (wr_data),
+      .o_rd_data (ram_rdata)
+  );
+
+  // operand words; the second word of a group is taken from the read port for the
+  // first two issues and from second_word_r, latched while the port still holds it,
+  // for the last two
+  logic [WORD_W-1:0] first_word_r;
+  logic [WORD_W-1:0] second_word_r;
+  logic [WORD_W-1:0] second_word;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cur1_r.valid <= 1'b0;
-      cur2_r.valid <= 1'b0;
-    end else begin
-      cur1_r.valid <= (state_r == ST_RUN);
-      cur2_r.valid <= cur1_r.valid;
+    if (running && tau_r[1:0] == 2'd2) begin
+      first_word_r <= ram_rdata;
+    end
+    if (running && tau_r[1:0] == 2'd0) begin
+      second_word_r <= ram_rdata;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    cur1_r.group <= group_r;
-    cur1_r.slot  <= slot_r;
-    cur2_r.group <= cur1_r.group;
-    cur2_r.slot  <= cur1_r.slot;
-  end
+  // window issue
+  logic     [      TAU_W-1:0]              win_tau;
+  logic                                    win_in_valid;
+  win_tag_t                                win_in_tag;
+  logic     [WIN_INDEX_W-1:0]              win_index;
+  logic     [    SAMPLES-1:0][    S_W-1:0] win_s;
+  logic     [      LANES-1:0][    S_W-1:0] cap_word;
+  logic                                    win_valid;
+  win_tag_t                                win_tag;
+  logic     [    SAMPLES-1:0][EST_X_W-1:0] win_x;
 
-  // stage buffers, stage t writes buffer t mod 2 and reads the other
-  logic [     BUF_W-1:0] buf_rdata [2];
-  logic [     BUF_W-1:0] src_rdata;
-  logic                  wr_en;
-  logic [BUF_ADDR_W-1:0] wr_addr;
-  logic [           1:0] buf_en;
-  logic [           1:0] buf_we;
-  logic [BUF_ADDR_W-1:0] buf_addr  [2];
-
-  assign wr_en = bf_valid && !bf_split;
-  assign wr_addr = bf_tag[BUF_ADDR_W-1:0];
-  assign src_rdata = stage_r[0] ? buf_rdata[0] : buf_rdata[1];
-
-  for (genvar k = 0; k < 2; k++) begin : g_buf
-    assign buf_we[k]   = wr_en && (stage_r[0] == 1'(k));
-    assign buf_en[k]   = buf_we[k] || (buf_rd_en && (stage_r[0] != 1'(k)));
-    assign buf_addr[k] = buf_we[k] ? wr_addr : buf_rd_addr;
-
-    tic_ram_sp #(
-        .DEPTH(BUF_DEPTH),
-        .WIDTH(BUF_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (buf_en[k]),
-        .i_we   (buf_we[k]),
-        .i_addr (buf_addr[k]),
-        .i_wdata({bf_hi, bf_lo}),
-        .o_rdata(buf_rdata[k])
-    );
-  end
-
-  // operand words
-  logic      [CAP_W-1:0] first_r;
-  logic      [BUF_W-1:0] second_r;
-  est_cplx_t             src_lo;
-  est_cplx_t             src_hi;
-  est_cplx_t             first_lo;
-  est_cplx_t             first_hi;
-  est_cplx_t             second_lo;
-  est_cplx_t             second_hi;
-
-  always_ff @(posedge i_clk) begin
-    if (cur1_r.valid && cur1_r.slot == '0) begin
-      first_r <= first_stage ? cap_rdata : CAP_W'(src_rdata);
-    end
-    if (cur2_r.valid && cur2_r.slot == '0) begin
-      second_r <= src_rdata;
-    end
-  end
-
-  assign src_lo    = src_rdata[$bits(est_cplx_t)-1:0];
-  assign src_hi    = src_rdata[BUF_W-1:$bits(est_cplx_t)];
-  assign first_lo  = first_r[$bits(est_cplx_t)-1:0];
-  assign first_hi  = first_r[BUF_W-1:$bits(est_cplx_t)];
-  assign second_lo = second_r[$bits(est_cplx_t)-1:0];
-  assign second_hi = second_r[BUF_W-1:$bits(est_cplx_t)];
-
-  // butterfly issue, two cycles behind the reads
-  logic                                       issue_valid;
-  logic                                       win_in_valid;
-  logic      [      INDEX_W-1:0]              win_index;
-  logic      [              3:0][    S_W-1:0] win_s;
-  logic      [      INDEX_W-1:0]              win_out_index;
-  logic      [              3:0][EST_X_W-1:0] win_x;
-  logic                                       bf_in_valid;
-  logic      [EST_BIN_IDX_W-1:0]              bf_tw;
-  logic      [EST_BIN_IDX_W-1:0]              bf_in_tag;
-  est_cplx_t                                  bf_a;
-  est_cplx_t                                  bf_b;
-  logic      [   BUF_ADDR_W-1:0]              index;
-  logic      [   BUF_ADDR_W-1:0]              tw_mask;
-  logic                                       second_slot;
-  logic      [      GROUP_W-1:0]              group;
-  logic      [              2:0]              lane_pair;
-  logic      [EST_BIN_IDX_W-1:0]              q;
+  assign win_tau  = tau_r - TAU_W'(WIN_ISSUE);
+  assign cap_word = ram_rdata[CAP_W-1:0];
 
   always_comb begin
-    group       = cur2_r.group;
-    second_slot = cur2_r.slot[0];
-    lane_pair   = cur2_r.slot[2:0];
-    tw_mask     = BUF_ADDR_W'({BUF_ADDR_W{1'b1}} << stage_r);
-    issue_valid = cur2_r.valid;
-    q           = '0;
-    index       = {group[BUF_ADDR_W-2:0], second_slot};
-    bf_a        = second_slot ? first_hi : first_lo;
-    bf_b        = second_slot ? second_hi : src_lo;
-    if (split_stage && group != '0) begin
-      issue_valid = cur2_r.valid && !(second_slot && group == SPLIT_LAST_GROUP);
-      index = '0;
-      bf_a = second_slot ? second_lo : first_lo;
-      bf_b = second_slot ? first_hi : src_hi;
-      q = second_slot ? EST_BIN_IDX_W'(HALF) - EST_BIN_IDX_W'(group) : EST_BIN_IDX_W'(group);
-    end else if (split_stage) begin
-      q = second_slot ? EST_BIN_IDX_W'(HALF) : '0;
-    end
-    if (split_stage) begin
-      bf_tw     = q;
-      bf_in_tag = q;
-    end else begin
-      bf_tw     = {index & tw_mask, 1'b0};
-      bf_in_tag = EST_BIN_IDX_W'(index);
-    end
-    bf_in_valid = !first_stage && issue_valid;
-
-    // the first stage windows its samples on the way in
-    win_in_valid = first_stage && cur2_r.valid && (cur2_r.slot < CAP_LAST_SLOT);
-    win_index = {group[EST_WORDS_LOG2-2:0], lane_pair};
-    win_s[0] = first_r[2*S_W*lane_pair+:S_W];
-    win_s[1] = first_r[(2*lane_pair+1)*S_W+:S_W];
-    win_s[2] = cap_rdata[2*lane_pair];
-    win_s[3] = cap_rdata[2*lane_pair+1];
-    if (first_stage) begin
-      bf_in_valid = win_valid && !range_r;
-      bf_tw       = {win_out_index, 1'b0};
-      bf_in_tag   = EST_BIN_IDX_W'(win_out_index);
-      bf_a        = {win_x[1], win_x[0]};
-      bf_b        = {win_x[3], win_x[2]};
+    win_in_valid     = running && window_pass && (tau_r >= TAU_W'(WIN_ISSUE))
+                     && (int'(win_tau) < READ_CYCLES);
+    win_index = win_tau[WIN_INDEX_W-1:0];
+    win_in_tag.close = win_tau[0];
+    win_in_tag.word = win_tau[WORD_IDX_W:1];
+    for (int k = 0; k < SAMPLES; k++) begin
+      win_s[k] = cap_word[SAMPLES*int'(win_tau[0])+k];
     end
   end
 
   tic_est_fft_win #(
-      .INFO_W(INDEX_W)
+      .INFO_W ($bits(win_tag_t)),
+      .SAMPLES(SAMPLES)
   ) u_win (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(win_in_valid),
-      .i_info (win_index),
+      .i_info (win_in_tag),
       .i_index(win_index),
       .i_s    (win_s),
-      .o_busy (win_busy),
       .o_valid(win_valid),
-      .o_info (win_out_index),
+      .o_info (win_tag),
       .o_x    (win_x)
   );
 
-  // range of x for the first stage shift
+  // butterfly issue, two per cycle from cycle 3 of a pass
+  logic [TAU_W-1:0] issue_tau;
+  logic [WORD_IDX_W-2:0] issue_group;
+  logic [1:0] slot;
+  logic [STAGE_W-1:0] stage;
+
+  assign issue_tau   = tau_r - TAU_W'(PAIR_ISSUE);
+  assign issue_group = issue_tau[WORD_IDX_W:2];
+  assign slot        = issue_tau[1:0];
+  assign stage       = STAGE_W'(pass_r - 1'b1);
+  assign second_word = slot[1] ? second_word_r : ram_rdata;
+
+  // the split schedule of a cycle is formed one cycle ahead
+  typedef struct packed {
+    logic                          valid;
+    logic [EST_ROW_IDX_W-1:0]      row;
+    logic [1:0]                    pair;
+    logic                          close;
+    logic [1:0][EST_BIN_IDX_W-1:0] tw;
+    logic [1:0]                    swap;
+    logic [1:0][2:0]               a_pos;
+    logic [1:0][2:0]               b_pos;
+    logic [1:0]                    lo_conj;
+    logic [1:0]                    hi_conj;
+  } split_t;
+
+  logic   [TAU_W-1:0] ahead_tau;
+  split_t             sp_next;
+  split_t             sp_r;
+
+  assign ahead_tau = tau_r - TAU_W'(PAIR_ISSUE - 1);
+
+  tic_est_fft_split #(
+      .NUM_CH(NUM_CH)
+  ) u_split (
+      .i_group  (ahead_tau[WORD_IDX_W+1:2]),
+      .i_slot   (ahead_tau[1:0]),
+      .o_valid  (sp_next.valid),
+      .o_row    (sp_next.row),
+      .o_pair   (sp_next.pair),
+      .o_close  (sp_next.close),
+      .o_tw     (sp_next.tw),
+      .o_swap   (sp_next.swap),
+      .o_a_pos  (sp_next.a_pos),
+      .o_b_pos  (sp_next.b_pos),
+      .o_lo_conj(sp_next.lo_conj),
+      .o_hi_conj(sp_next.hi_conj)
+  );
+
+  always_ff @(posedge i_clk) begin
+    sp_r <= sp_next;
+  end
+
+  logic                                          bf_in_valid;
+  tag_t                                          bf_in_tag;
+  logic      [           1:0][EST_BIN_IDX_W-1:0] bf_tw;
+  est_cplx_t [           1:0]                    bf_a;
+  est_cplx_t [           1:0]                    bf_b;
+  logic      [           1:0]                    bf_lo_conj;
+  logic      [           1:0]                    bf_hi_conj;
+  logic      [BFLY_IDX_W-1:0]                    butterfly;
+  logic      [BFLY_IDX_W-1:0]                    tw_mask;
+
   always_comb begin
-    x_above13 = 1'b0;
-    x_above14 = 1'b0;
-    for (int k = 0; k < 4; k++) begin
-      x_above13 |= (win_x[k][EST_X_W-1:13] != '0) && (win_x[k][EST_X_W-1:13] != '1);
-      x_above14 |= (win_x[k][EST_X_W-1:14] != '0) && (win_x[k][EST_X_W-1:14] != '1);
+    bf_in_valid = 1'b0;
+    tw_mask     = BFLY_IDX_W'({BFLY_IDX_W{1'b1}} << stage);
+    butterfly   = '0;
+    bf_in_tag   = '0;
+    if (running && tau_r >= TAU_W'(PAIR_ISSUE)) begin
+      if (stage_pass) begin
+        bf_in_valid = (int'(issue_tau) < 4 * STAGE_GROUPS);
+      end else if (split_pass) begin
+        bf_in_valid = (int'(issue_tau) < 4 * SPLIT_GROUPS) && sp_r.valid;
+      end
+    end
+    if (split_pass) begin
+      bf_in_tag.close = sp_r.close;
+      bf_in_tag.index = sp_r.row;
+      bf_in_tag.pair  = sp_r.pair;
+    end else begin
+      bf_in_tag.close = slot[0];
+      bf_in_tag.index = EST_ROW_IDX_W'({issue_group, slot[1]});
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (split_pass) begin
+        bf_a[b]       = point(sp_r.swap[b] ? second_word : first_word_r, sp_r.a_pos[b]);
+        bf_b[b]       = point(sp_r.swap[b] ? first_word_r : second_word, sp_r.b_pos[b]);
+        bf_tw[b]      = sp_r.tw[b];
+        bf_lo_conj[b] = sp_r.lo_conj[b];
+        bf_hi_conj[b] = sp_r.hi_conj[b];
+      end else begin
+        // butterfly i = 8 k + 2 s + b with twiddle W(2 e), e = (i >> t) << t
+        butterfly     = {issue_group, slot, 1'(b)};
+        bf_a[b]       = point(first_word_r, {slot, 1'(b)});
+        bf_b[b]       = point(second_word, {slot, 1'(b)});
+        bf_tw[b]      = {butterfly & tw_mask, 1'b0};
+        bf_lo_conj[b] = 1'b0;
+        bf_hi_conj[b] = 1'b0;
+      end
     end
   end
 
-  tic_est_fft_bfly u_bfly (
+  logic      [1:0] bf_valid;
+  logic      [1:0] bf_split;
+  tag_t            bf_tag;
+  logic            bf_tag_unused;
+  est_cplx_t [1:0] bf_lo;
+  est_cplx_t [1:0] bf_hi;
+  logic      [1:0] bf_above13;
+  logic      [1:0] bf_above14;
+
+  tic_est_fft_bfly #(
+      .TAG_W($bits(tag_t))
+  ) u_bfly0 (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid  (bf_in_valid),
-      .i_split  (split_stage),
+      .i_split  (split_pass),
+      .i_lo_conj(bf_lo_conj[0]),
+      .i_hi_conj(bf_hi_conj[0]),
       .i_sg     (sg_r),
-      .i_tw     (bf_tw),
+      .i_tw     (bf_tw[0]),
       .i_tag    (bf_in_tag),
-      .i_a      (bf_a),
-      .i_b      (bf_b),
-      .o_busy   (bf_busy),
-      .o_valid  (bf_valid),
-      .o_split  (bf_split),
+      .i_a      (bf_a[0]),
+      .i_b      (bf_b[0]),
+      .o_valid  (bf_valid[0]),
+      .o_split  (bf_split[0]),
       .o_tag    (bf_tag),
-      .o_lo     (bf_lo),
-      .o_hi     (bf_hi),
-      .o_above13(bf_above13),
-      .o_above14(bf_above14)
+      .o_lo     (bf_lo[0]),
+      .o_hi     (bf_hi[0]),
+      .o_above13(bf_above13[0]),
+      .o_above14(bf_above14[0])
   );
 
-  // bins
+  tic_est_fft_bfly #(
+      .TAG_W(1)
+  ) u_bfly1 (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (bf_in_valid),
+      .i_split  (split_pass),
+      .i_lo_conj(bf_lo_conj[1]),
+      .i_hi_conj(bf_hi_conj[1]),
+      .i_sg     (sg_r),
+      .i_tw     (bf_tw[1]),
+      .i_tag    (1'b0),
+      .i_a      (bf_a[1]),
+      .i_b      (bf_b[1]),
+      .o_valid  (bf_valid[1]),
+      .o_split  (bf_split[1]),
+      .o_tag    (bf_tag_unused),
+      .o_lo     (bf_lo[1]),
+      .o_hi     (bf_hi[1]),
+      .o_above13(bf_above13[1]),
+      .o_above14(bf_above14[1])
+  );
+
+  // pass outputs, two halves of a word in consecutive cycles; the range of x and of
+  // the stage outputs sets the shift of the next stage
+  logic                  stage_out;
+  logic                  out_close;
+  logic [WORD_IDX_W-1:0] out_word;
+  logic [   CHUNK_W-1:0] out_chunk;
+  logic [   CHUNK_W-1:0] prev_chunk_r;
+
+  // the second butterfly runs in step with the first
+  logic                  unused_pair;
+
+  assign unused_pair = bf_valid[1] ^ bf_split[1] ^ bf_tag_unused;
+  assign stage_out   = bf_valid[0] && !bf_split[0];
+
+  always_comb begin
+    out_valid   = win_valid || stage_out;
+    out_close   = win_valid ? win_tag.close : bf_tag.close;
+    out_word    = win_valid ? win_tag.word : bf_tag.index[WORD_IDX_W-1:0];
+    out_chunk   = win_valid ? CHUNK_W'(win_x) : {bf_hi[1], bf_lo[1], bf_hi[0], bf_lo[0]};
+    out_above13 = |bf_above13;
+    out_above14 = |bf_above14;
+    if (win_valid) begin
+      out_above13 = 1'b0;
+      out_above14 = 1'b0;
+      for (int k = 0; k < SAMPLES; k++) begin
+        out_above13 |= (win_x[k][EST_X_W-1:13] != '0) && (win_x[k][EST_X_W-1:13] != '1);
+        out_above14 |= (win_x[k][EST_X_W-1:14] != '0) && (win_x[k][EST_X_W-1:14] != '1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_valid) begin
+      prev_chunk_r <= out_chunk;
+    end
+  end
+
+  assign wr_en   = out_valid && out_close;
+  assign wr_addr = {!pass_r[0], out_word};
+  assign wr_data = {out_chunk, prev_chunk_r};
+
+  // rows
+  logic                          row_valid_r;
+  logic      [EST_ROW_IDX_W-1:0] row_idx_r;
+  est_cplx_t [       NUM_CH-1:0] row_r;
+  logic                          row_out;
+
+  assign row_out = bf_valid[0] && bf_split[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_valid_r <= 1'b0;
+    end else begin
+      row_valid_r <= row_out && bf_tag.close;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_out) begin
+      row_idx_r <= bf_tag.index;
+      for (int j = 0; j < HALF_ROW; j++) begin
+        if (j / 2 == int'(bf_tag.pair)) begin
+          row_r[j]          <= bf_lo[j%2];
+          row_r[HALF_ROW+j] <= bf_hi[j%2];
+        end
+      end
+    end
+  end
+
   assign o_busy      = (state_r != ST_IDLE);
-  assign o_bin_valid = bf_valid && bf_split;
-  assign o_bin_idx   = bf_tag;
-  assign o_bin_lo    = bf_lo;
-  assign o_bin_hi    = (bf_tag == EST_BIN_IDX_W'(HALF)) ? '0 : bf_hi;
-  assign o_bin_exp   = exp_r;
+  assign o_row_valid = row_valid_r;
+  assign o_row_idx   = row_idx_r;
+  assign o_row       = row_r;
+  assign o_row_exp   = exp_r;
 
 `ifndef SYNTHESIS
-  logic [HALF:0] bin_seen_r;
+  logic [(1<<EST_ROW_IDX_W)-1:0] row_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      bin_seen_r <= '0;
-    end else if (o_bin_valid && int'(o_bin_idx) <= HALF) begin
-      bin_seen_r[o_bin_idx] <= 1'b1;
+      row_seen_r <= '0;
+    end else if (o_row_valid && int'(o_row_idx) <= SPACING / 2) begin
+      row_seen_r[o_row_idx] <= 1'b1;
     end
   end
 
@@ -428,23 +529,34 @@ module tic_est_fft
   a_capture_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cap_we |-> !o_busy);
 
-  a_bin_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bin_valid |-> int'(o_bin_idx) <= HALF);
+  a_row_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_row_valid |-> int'(o_row_idx) <= SPACING / 2);
 
-  a_bin_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bin_valid |-> !bin_seen_r[o_bin_idx]);
+  a_row_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row_valid |-> !row_seen_r[o_row_idx]);
 
-  a_bins_complete :
+  a_rows_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_reset_r && $fell(
       o_busy
-  ) |-> &bin_seen_r);
+  ) |-> &row_seen_r[SPACING/2:0]);
 
-  logic in_stage;
+  a_last_row_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_end && split_pass |-> o_row_valid);
 
-  assign in_stage = (state_r == ST_RUN) || (state_r == ST_DRAIN);
+  a_no_port_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_en && wr_en));
 
-  a_write_in_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en |-> in_stage);
+  // the outputs of a pass are all out before the next pass starts
+  a_pass_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      running && tau_r < TAU_W'(WIN_ISSUE + WIN_LATENCY) |-> !out_valid && !row_out);
+
+  a_write_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en |-> running && !split_pass);
+
+  a_split_only_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_out |-> split_pass);
 `endif
 
 endmodule

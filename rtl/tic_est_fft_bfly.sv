@@ -1,20 +1,23 @@
 module tic_est_fft_bfly
   import tic_pkg::*;
   import tic_est_tables_pkg::*;
-(
+#(
+    parameter int TAG_W = 8
+) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_valid,
     input  logic                          i_split,
+    input  logic                          i_lo_conj,
+    input  logic                          i_hi_conj,
     input  logic      [              1:0] i_sg,
     input  logic      [EST_BIN_IDX_W-1:0] i_tw,
-    input  logic      [EST_BIN_IDX_W-1:0] i_tag,
+    input  logic      [        TAG_W-1:0] i_tag,
     input  est_cplx_t                     i_a,
     input  est_cplx_t                     i_b,
-    output logic                          o_busy,
     output logic                          o_valid,
     output logic                          o_split,
-    output logic      [EST_BIN_IDX_W-1:0] o_tag,
+    output logic      [        TAG_W-1:0] o_tag,
     output est_cplx_t                     o_lo,
     output est_cplx_t                     o_hi,
     output logic                          o_above13,
@@ -38,9 +41,11 @@ module tic_est_fft_bfly
   // operands
   logic                          valid1_r;
   logic                          split1_r;
+  logic                          lo_conj1_r;
+  logic                          hi_conj1_r;
   logic      [              1:0] sg1_r;
   logic      [EST_BIN_IDX_W-1:0] tw1_r;
-  logic      [EST_BIN_IDX_W-1:0] tag1_r;
+  logic      [        TAG_W-1:0] tag1_r;
   est_cplx_t                     a1_r;
   est_cplx_t                     b1_r;
 
@@ -53,25 +58,29 @@ module tic_est_fft_bfly
   end
 
   always_ff @(posedge i_clk) begin
-    split1_r <= i_split;
-    sg1_r    <= i_sg;
-    tw1_r    <= i_tw;
-    tag1_r   <= i_tag;
-    a1_r     <= i_a;
-    b1_r     <= i_b;
+    split1_r   <= i_split;
+    lo_conj1_r <= i_lo_conj;
+    hi_conj1_r <= i_hi_conj;
+    sg1_r      <= i_sg;
+    tw1_r      <= i_tw;
+    tag1_r     <= i_tag;
+    a1_r       <= i_a;
+    b1_r       <= i_b;
   end
 
   // sum, difference and twiddle; the split stage takes the conjugate of b
-  logic                     valid2_r;
-  logic                     split2_r;
-  logic [              1:0] sg2_r;
-  logic [EST_BIN_IDX_W-1:0] tag2_r;
-  sum_t                     u_re2_r;
-  sum_t                     u_im2_r;
-  sum_t                     d_re2_r;
-  sum_t                     d_im2_r;
-  tw_t                      w_re2_r;
-  tw_t                      w_im2_r;
+  logic             valid2_r;
+  logic             split2_r;
+  logic             lo_conj2_r;
+  logic             hi_conj2_r;
+  logic [      1:0] sg2_r;
+  logic [TAG_W-1:0] tag2_r;
+  sum_t             u_re2_r;
+  sum_t             u_im2_r;
+  sum_t             d_re2_r;
+  sum_t             d_im2_r;
+  tw_t              w_re2_r;
+  tw_t              w_im2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -82,7 +91,9 @@ module tic_est_fft_bfly
   end
 
   always_ff @(posedge i_clk) begin
-    split2_r <= split1_r;
+    split2_r   <= split1_r;
+    lo_conj2_r <= lo_conj1_r;
+    hi_conj2_r <= hi_conj1_r;
     sg2_r    <= sg1_r;
     tag2_r   <= tag1_r;
     u_re2_r  <= sum_t'(a1_r.re) + sum_t'(b1_r.re);
@@ -99,37 +110,45 @@ module tic_est_fft_bfly
   end
 
   // products and the rounded sum terms
-  logic                      valid3_r;
-  logic                      split3_r;
-  logic  [              1:0] sg3_r;
-  logic  [EST_BIN_IDX_W-1:0] tag3_r;
-  prod_t                     p_rr3_r;
-  prod_t                     p_ii3_r;
-  prod_t                     p_ri3_r;
-  prod_t                     p_ir3_r;
-  acc_t                      x_lo_re3_r;
-  acc_t                      x_lo_im3_r;
-  acc_t                      x_hi_re3_r;
-  acc_t                      x_hi_im3_r;
-  acc_t                      x_lo_re;
-  acc_t                      x_lo_im;
-  acc_t                      x_hi_re;
-  acc_t                      x_hi_im;
-  sum_t                      round_re;
-  sum_t                      round_im;
-  sum_t                      round_conj;
+  logic              valid3_r;
+  logic              split3_r;
+  logic              lo_conj3_r;
+  logic              hi_conj3_r;
+  logic  [      1:0] sg3_r;
+  logic  [TAG_W-1:0] tag3_r;
+  prod_t             p_rr3_r;
+  prod_t             p_ii3_r;
+  prod_t             p_ri3_r;
+  prod_t             p_ir3_r;
+  acc_t              x_lo_re3_r;
+  acc_t              x_lo_im3_r;
+  acc_t              x_hi_re3_r;
+  acc_t              x_hi_im3_r;
+  acc_t              x_lo_re;
+  acc_t              x_lo_im;
+  acc_t              x_hi_re;
+  acc_t              x_hi_im;
+  sum_t              round_re;
+  sum_t              round_im;
+  sum_t              round_conj;
 
   // each term carries the rounding constant of its output, 2^(k-1) for a shift by k;
-  // the conjugated split output is rounded as -floor(y) = floor(-y + 2^k - 1)
+  // a conjugated split output is rounded as -floor(y) = floor(-y + 2^k - 1)
   always_comb begin
     round_re   = u_re2_r + (sum_t'(1) <<< sg2_r);
     round_im   = u_im2_r + (sum_t'(1) <<< sg2_r);
     round_conj = (sum_t'(1) <<< sg2_r) - sum_t'(1) - u_im2_r;
     if (split2_r) begin
       x_lo_re = acc_t'(round_re) <<< STAGE_SHIFT;
-      x_lo_im = acc_t'(round_im) <<< STAGE_SHIFT;
       x_hi_re = x_lo_re;
-      x_hi_im = (acc_t'(round_conj) <<< STAGE_SHIFT) + acc_t'((1 << STAGE_SHIFT) - 1);
+      x_lo_im = acc_t'(round_im) <<< STAGE_SHIFT;
+      x_hi_im = x_lo_im;
+      if (lo_conj2_r) begin
+        x_lo_im = (acc_t'(round_conj) <<< STAGE_SHIFT) + acc_t'((1 << STAGE_SHIFT) - 1);
+      end
+      if (hi_conj2_r) begin
+        x_hi_im = (acc_t'(round_conj) <<< STAGE_SHIFT) + acc_t'((1 << STAGE_SHIFT) - 1);
+      end
     end else begin
       x_hi_re = acc_t'(1) <<< (STAGE_SHIFT - 1 + int'(sg2_r));
       x_hi_im = x_hi_re;
@@ -148,6 +167,8 @@ module tic_est_fft_bfly
 
   always_ff @(posedge i_clk) begin
     split3_r   <= split2_r;
+    lo_conj3_r <= lo_conj2_r;
+    hi_conj3_r <= hi_conj2_r;
     sg3_r      <= sg2_r;
     tag3_r     <= tag2_r;
     p_rr3_r    <= d_re2_r * w_re2_r;
@@ -161,16 +182,18 @@ module tic_est_fft_bfly
   end
 
   // complex product
-  logic                     valid4_r;
-  logic                     split4_r;
-  logic [              1:0] sg4_r;
-  logic [EST_BIN_IDX_W-1:0] tag4_r;
-  acc_t                     p_re4_r;
-  acc_t                     p_im4_r;
-  acc_t                     x_lo_re4_r;
-  acc_t                     x_lo_im4_r;
-  acc_t                     x_hi_re4_r;
-  acc_t                     x_hi_im4_r;
+  logic             valid4_r;
+  logic             split4_r;
+  logic             lo_conj4_r;
+  logic             hi_conj4_r;
+  logic [      1:0] sg4_r;
+  logic [TAG_W-1:0] tag4_r;
+  acc_t             p_re4_r;
+  acc_t             p_im4_r;
+  acc_t             x_lo_re4_r;
+  acc_t             x_lo_im4_r;
+  acc_t             x_hi_re4_r;
+  acc_t             x_hi_im4_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,6 +205,8 @@ module tic_est_fft_bfly
 
   always_ff @(posedge i_clk) begin
     split4_r   <= split3_r;
+    lo_conj4_r <= lo_conj3_r;
+    hi_conj4_r <= hi_conj3_r;
     sg4_r      <= sg3_r;
     tag4_r     <= tag3_r;
     p_re4_r    <= acc_t'(p_rr3_r) - acc_t'(p_ii3_r);
@@ -204,11 +229,13 @@ module tic_est_fft_bfly
   int   shift;
 
   always_comb begin
+    // lo is Y[q] and hi conj(Y[256 - q]), a conjugated lo is Y[256 - q] and a conjugated
+    // hi conj(Y[q])
     if (split4_r) begin
-      lo_re_sum = x_lo_re4_r + p_im4_r;
+      lo_re_sum = lo_conj4_r ? x_lo_re4_r - p_im4_r : x_lo_re4_r + p_im4_r;
       lo_im_sum = x_lo_im4_r - p_re4_r;
-      hi_re_sum = x_hi_re4_r - p_im4_r;
-      hi_im_sum = x_hi_im4_r - p_re4_r;
+      hi_re_sum = hi_conj4_r ? x_hi_re4_r + p_im4_r : x_hi_re4_r - p_im4_r;
+      hi_im_sum = x_hi_im4_r + p_re4_r;
       shift     = SPLIT_SHIFT + int'(sg4_r);
     end else begin
       lo_re_sum = x_lo_re4_r;
@@ -261,8 +288,6 @@ module tic_est_fft_bfly
         hi_im_full, 14
     );
   end
-
-  assign o_busy = valid1_r || valid2_r || valid3_r || valid4_r || o_valid;
 
 `ifndef SYNTHESIS
   logic [OUT_ACC_W-1:0] bound;

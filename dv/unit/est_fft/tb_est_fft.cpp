@@ -1,12 +1,11 @@
 #include <algorithm>
 #include <cmath>
-#include <cstdarg>
 #include <complex>
+#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
-#include <functional>
 #include <memory>
 #include <random>
 #include <string>
@@ -17,6 +16,10 @@
 #include "tic_model_spectral.h"
 #include "verilated.h"
 
+#ifndef NUM_CH
+#error "NUM_CH must be defined"
+#endif
+
 namespace {
 
 namespace sp = tic::spectral;
@@ -24,39 +27,56 @@ namespace sp = tic::spectral;
 constexpr int kWords = 32;
 constexpr int kLanes = 16;
 constexpr int kSw = 13;
-constexpr int kPairs = 129;
+constexpr int kYw = 16;
+constexpr int kM = NUM_CH;
+constexpr int kSpacing = sp::kNb / kM;
+constexpr int kRows = kSpacing / 2 + 1;
 constexpr int kSmin = -4096;
 constexpr int kSmax = 4095;
-constexpr long kBudget = 1500;
+constexpr int kRandomBlocks = 25;
+
+// one block every 1,024 word clocks, and a block captured at 0 to 31 must be in the
+// spectrum buffer before the next capture starts
+constexpr long kPeriod = 1024;
+constexpr long kBudget = 992;
 constexpr long kTimeout = 4000;
 
-// a bin may differ from the double-precision DFT of x by this many units of 2^E; the
-// rounding of the stages reaches about 16 at E = 0 over many seeds
+// a bin may differ from the double-precision DFT of x by this many units of 2^E
 constexpr double kErrorBound = 32.0;
 
 using Samples = std::vector<int32_t>;
 
-// seed from +seed=N, 1 without it
 uint64_t seed_plusarg() {
   const char* plus = Verilated::commandArgsPlusMatch("seed=");
   if (!plus || !*plus) return 1;
   return std::strtoull(std::strchr(plus, '=') + 1, nullptr, 10);
 }
 
-struct Pair {
+struct Entry {
+  int32_t re = 0;
+  int32_t im = 0;
+};
+
+struct Row {
   int count = 0;
-  int32_t lo_re = 0, lo_im = 0, hi_re = 0, hi_im = 0;
   int exp = -1;
+  std::vector<Entry> entry = std::vector<Entry>(kM);
 };
 
 struct Run {
-  std::vector<Pair> pairs = std::vector<Pair>(kPairs);
-  int bins = 0;
+  std::vector<Row> rows = std::vector<Row>(kRows);
+  int row_outputs = 0;
   int bad_index = 0;
-  long last_bin = -1;
+  long last_row = -1;
   long busy_fall = -1;
   bool busy_gap = false;
 };
+
+// bin b of the row layout, a bin above 256 is the conjugate of its mirror
+Entry model_bin(const sp::Spectrum& y, int b) {
+  if (b <= sp::kHalf) return {y.re[b], y.im[b]};
+  return {y.re[sp::kNb - b], -y.im[sp::kNb - b]};
+}
 
 class Bench {
  public:
@@ -85,7 +105,7 @@ class Bench {
 
   bool end() {
     const bool ok = errors_ == 0;
-    std::printf("%s est_fft/%s\n", ok ? "PASS" : "FAIL", name_.c_str());
+    std::printf("%s est_fft/ch%d/%s\n", ok ? "PASS" : "FAIL", kM, name_.c_str());
     return ok;
   }
 
@@ -99,13 +119,17 @@ class Bench {
     std::printf("  %s: %s\n", name_.c_str(), text);
   }
 
-  void idle(int cycles) {
-    for (int i = 0; i < cycles; ++i) tick();
+  void idle(long cycles) {
+    for (long i = 0; i < cycles; ++i) tick();
   }
+
+  bool busy() const { return dut_->o_busy; }
+  long cycle() const { return cycle_; }
 
   // writes the block's words in the given order; start goes with the last write
   // when start_with_last is set, otherwise one cycle later
   void capture(const Samples& s, const std::vector<int>& order, bool start_with_last) {
+    if (dut_->o_busy) error("capture written while o_busy is high");
     for (size_t k = 0; k < order.size(); ++k) {
       drive_word(order[k], s);
       dut_->i_cap_we = 1;
@@ -132,7 +156,7 @@ class Bench {
     dut_->i_cap_we = 0;
   }
 
-  // waits for the last bin and checks the run against the model
+  // waits for the last row and checks the run against the model
   void finish(const Samples& s) {
     long waited = 0;
     while (!run_.busy_gap && run_.busy_fall < 0 && waited < kTimeout) {
@@ -141,12 +165,14 @@ class Bench {
     }
     if (run_.busy_fall < 0) {
       error("o_busy still high %ld cycles after i_start", waited);
+      started_ = false;
       return;
     }
     check(s);
   }
 
   long max_cycles() const { return max_cycles_; }
+  long min_cycles() const { return min_cycles_; }
   double worst_lsb() const { return worst_lsb_; }
   double worst_rel() const { return worst_rel_; }
 
@@ -170,11 +196,12 @@ class Bench {
     dut_->i_clk = 1;
     dut_->eval();
     context_->timeInc(1);
-    if (!started_) return;
-    ++since_start_;
-    if (dut_->o_busy && run_.busy_fall < 0) {
-      busy_seen_ = true;
+    ++cycle_;
+    if (!started_) {
+      if (dut_->o_row_valid) ++stray_rows_;
+      return;
     }
+    ++since_start_;
     if (!dut_->o_busy && run_.busy_fall < 0) {
       if (since_start_ == 1) {
         run_.busy_gap = true;
@@ -182,22 +209,23 @@ class Bench {
         run_.busy_fall = since_start_;
       }
     }
-    if (dut_->o_bin_valid) {
+    if (dut_->o_row_valid) {
       if (run_.busy_fall >= 0) run_.busy_gap = true;
-      const int q = dut_->o_bin_idx;
-      ++run_.bins;
-      if (q > 128) {
+      const int c = dut_->o_row_idx;
+      ++run_.row_outputs;
+      if (c >= kRows) {
         ++run_.bad_index;
         return;
       }
-      Pair& p = run_.pairs[q];
-      ++p.count;
-      p.lo_re = static_cast<int32_t>(sign_extend(dut_->o_bin_lo & 0xffff, 16));
-      p.lo_im = static_cast<int32_t>(sign_extend(dut_->o_bin_lo >> 16, 16));
-      p.hi_re = static_cast<int32_t>(sign_extend(dut_->o_bin_hi & 0xffff, 16));
-      p.hi_im = static_cast<int32_t>(sign_extend(dut_->o_bin_hi >> 16, 16));
-      p.exp = dut_->o_bin_exp;
-      run_.last_bin = since_start_;
+      Row& row = run_.rows[c];
+      ++row.count;
+      row.exp = dut_->o_row_exp;
+      for (int j = 0; j < kM; ++j) {
+        row.entry[j].re = static_cast<int32_t>(sign_extend(get_bits(dut_->o_row, 32 * j, kYw), kYw));
+        row.entry[j].im =
+            static_cast<int32_t>(sign_extend(get_bits(dut_->o_row, 32 * j + kYw, kYw), kYw));
+      }
+      run_.last_row = since_start_;
     }
   }
 
@@ -205,79 +233,93 @@ class Bench {
     started_ = false;
     const sp::Spectrum y = sp::transform(s.data());
 
-    if (run_.busy_gap) error("o_busy low between i_start and the last bin");
-    if (run_.bad_index) error("%d bins with an index above 128", run_.bad_index);
-    if (run_.bins != kPairs) error("%d bin pairs, expected %d", run_.bins, kPairs);
-    if (run_.last_bin > kBudget) {
-      error("last bin %ld cycles after i_start, budget %ld", run_.last_bin, kBudget);
+    if (stray_rows_) error("%d rows while no block was in flight", stray_rows_);
+    stray_rows_ = 0;
+    if (run_.busy_gap) error("o_busy low between i_start and the last row");
+    if (run_.bad_index) error("%d rows with an index above %d", run_.bad_index, kRows - 1);
+    if (run_.row_outputs != kRows) error("%d rows, expected %d", run_.row_outputs, kRows);
+    if (run_.last_row > kBudget) {
+      error("last row %ld cycles after i_start, budget %ld", run_.last_row, kBudget);
     }
-    if (run_.busy_fall != run_.last_bin + 1 && run_.busy_fall != run_.last_bin + 2) {
-      error("o_busy fell %ld cycles after i_start, last bin at %ld", run_.busy_fall,
-            run_.last_bin);
+    if (run_.busy_fall != run_.last_row + 1) {
+      error("o_busy fell %ld cycles after i_start, last row at %ld", run_.busy_fall,
+            run_.last_row);
     }
-    max_cycles_ = std::max(max_cycles_, run_.last_bin);
+    max_cycles_ = std::max(max_cycles_, run_.last_row);
+    min_cycles_ = std::min(min_cycles_, run_.last_row);
 
-    for (int q = 0; q < kPairs; ++q) {
-      const Pair& p = run_.pairs[q];
-      if (p.count != 1) {
-        error("q %d seen %d times", q, p.count);
+    int wrong = 0;
+    for (int c = 0; c < kRows; ++c) {
+      const Row& row = run_.rows[c];
+      if (row.count != 1) {
+        error("row %d seen %d times", c, row.count);
         continue;
       }
-      if (p.exp != y.exp) error("q %d: E %d, model %d", q, p.exp, y.exp);
-      if (p.lo_re != y.re[q] || p.lo_im != y.im[q]) {
-        error("q %d: Y[q] (%d, %d), model (%d, %d)", q, p.lo_re, p.lo_im, y.re[q], y.im[q]);
-      }
-      int32_t hre = 0;
-      int32_t him = 0;
-      if (q < 128) {
-        const int f = q == 0 ? 256 : 256 - q;
-        hre = y.re[f];
-        him = y.im[f];
-      }
-      if (p.hi_re != hre || p.hi_im != him) {
-        error("q %d: high bin (%d, %d), expected (%d, %d)", q, p.hi_re, p.hi_im, hre, him);
+      if (row.exp != y.exp) error("row %d: E %d, model %d", c, row.exp, y.exp);
+      for (int j = 0; j < kM; ++j) {
+        const int b = c + kSpacing * j;
+        const Entry want = model_bin(y, b);
+        const Entry got = row.entry[j];
+        if (got.re != want.re || got.im != want.im) {
+          if (++wrong <= 4) {
+            error("row %d entry %d (bin %d): (%d, %d), model (%d, %d)", c, j, b, got.re, got.im,
+                  want.re, want.im);
+          }
+        }
       }
     }
+    if (wrong > 4) error("%d entries differ from the model in all", wrong);
     check_dft(s);
   }
 
-  // the bins of the run against a double-precision DFT of x
+  // the rows of the run against a double-precision DFT of x
   void check_dft(const Samples& s) {
-    sp::Spectrum y{};
-    y.exp = run_.pairs[0].exp;
-    for (int q = 0; q < kPairs; ++q) {
-      const Pair& p = run_.pairs[q];
-      y.re[q] = p.lo_re;
-      y.im[q] = p.lo_im;
-      if (q < 128) {
-        const int f = q == 0 ? 256 : 256 - q;
-        y.re[f] = p.hi_re;
-        y.im[f] = p.hi_im;
+    std::vector<std::complex<double>> got(sp::kHalf + 1);
+    std::vector<int> seen(sp::kHalf + 1, 0);
+    for (int c = 0; c < kRows; ++c) {
+      const Row& row = run_.rows[c];
+      if (row.count < 1) continue;
+      for (int j = 0; j < kM; ++j) {
+        const int b = c + kSpacing * j;
+        const Entry e = row.entry[j];
+        if (b <= sp::kHalf) {
+          got[b] = {static_cast<double>(e.re), static_cast<double>(e.im)};
+          seen[b] = 1;
+        } else {
+          got[sp::kNb - b] = {static_cast<double>(e.re), -static_cast<double>(e.im)};
+          seen[sp::kNb - b] = 1;
+        }
       }
     }
+    const int exp = run_.rows[0].exp;
     std::vector<double> x(sp::kNb);
     for (int n = 0; n < sp::kNb; ++n) {
       const int64_t prod = int64_t{s[n]} * sp::window(n) + (1 << 11);
       x[n] = static_cast<double>(prod >> 12);
     }
     const double pi = std::acos(-1.0);
-    const double scale = std::ldexp(1.0, y.exp);
+    const double scale = std::ldexp(1.0, exp < 0 ? 0 : exp);
     double worst = 0.0;
     double peak = 0.0;
-    for (int f = 0; f <= 256; ++f) {
+    int missing = 0;
+    for (int f = 0; f <= sp::kHalf; ++f) {
+      if (!seen[f]) {
+        ++missing;
+        continue;
+      }
       std::complex<double> acc = 0.0;
       for (int n = 0; n < sp::kNb; ++n) {
         const double angle = -2.0 * pi * static_cast<double>((int64_t{f} * n) % sp::kNb) / sp::kNb;
         acc += x[n] * std::complex<double>(std::cos(angle), std::sin(angle));
       }
-      const std::complex<double> got(y.re[f] * scale, y.im[f] * scale);
-      worst = std::max(worst, std::abs(got - acc));
+      worst = std::max(worst, std::abs(got[f] * scale - acc));
       peak = std::max(peak, std::abs(acc));
     }
+    if (missing) error("%d bins of 0 .. 256 in no row", missing);
     const double lsb = worst / scale;
     const double rel = peak > 0.0 ? worst / peak : 0.0;
-    std::printf("  %s: E %d, last bin at %ld, DFT error %.2f LSB, %.1f dB below the largest bin\n",
-                name_.c_str(), y.exp, run_.last_bin, lsb,
+    std::printf("  %s: E %d, last row at %ld, DFT error %.2f LSB, %.1f dB below the largest bin\n",
+                name_.c_str(), exp, run_.last_row, lsb,
                 rel > 0.0 ? -20.0 * std::log10(rel) : 999.0);
     worst_lsb_ = std::max(worst_lsb_, lsb);
     worst_rel_ = std::max(worst_rel_, rel);
@@ -291,9 +333,11 @@ class Bench {
   int errors_ = 0;
   Run run_;
   bool started_ = false;
-  bool busy_seen_ = false;
+  int stray_rows_ = 0;
+  long cycle_ = 0;
   long since_start_ = 0;
   long max_cycles_ = 0;
+  long min_cycles_ = kTimeout;
   double worst_lsb_ = 0.0;
   double worst_rel_ = 0.0;
 };
@@ -327,16 +371,33 @@ Samples tone(double bin, double dbfs, double phase) {
   const double amp = 4096.0 * std::pow(10.0, dbfs / 20.0);
   const double pi = std::acos(-1.0);
   Samples s(sp::kNb);
-  for (int n = 0; n < sp::kNb; ++n) s[n] = clamp_s(amp * std::cos(2.0 * pi * bin * n / sp::kNb + phase));
+  for (int n = 0; n < sp::kNb; ++n) {
+    s[n] = clamp_s(amp * std::cos(2.0 * pi * bin * n / sp::kNb + phase));
+  }
   return s;
 }
 
 Samples constant(int32_t v) { return Samples(sp::kNb, v); }
 
+Samples impulse(int n, int32_t v) {
+  Samples s = constant(0);
+  s[n] = v;
+  return s;
+}
+
 bool one_block(Bench& b, const std::string& name, const Samples& s) {
   b.begin(name);
   b.capture(s, in_order(), false);
   b.finish(s);
+  return b.end();
+}
+
+bool blocks(Bench& b, const std::string& name, const std::vector<Samples>& list) {
+  b.begin(name);
+  for (const Samples& s : list) {
+    b.capture(s, in_order(), false);
+    b.finish(s);
+  }
   return b.end();
 }
 
@@ -355,41 +416,62 @@ bool small_block(Bench& b, const std::string& name, const Samples& s) {
 
 int bitrev8(int q) {
   int r = 0;
-  for (int b = 0; b < 8; ++b) r |= ((q >> b) & 1) << (7 - b);
+  for (int k = 0; k < 8; ++k) r |= ((q >> k) & 1) << (7 - k);
   return r;
 }
 
-// true when the imaginary part of some conjugated split output, Y[256 - q], is
-// formed from a value that sits exactly on a rounding tie
-bool conj_tie(const Samples& s) {
+// imaginary parts of the two split lines of q before the shift, with their rounding
+// constant; X1 gives Y[q] and X2 gives conj(Y[256 - q])
+struct SplitIm {
+  int64_t x1;
+  int64_t x2;
+  int shift;
+};
+
+SplitIm split_im(const sp::StageTrace& trace, int q) {
+  const int shift = 16 + trace.sg[8];
+  const int a = bitrev8(q & 255);
+  const int c = bitrev8((256 - q) & 255);
+  const int64_t sim = int64_t{trace.im[8][a]} - trace.im[8][c];
+  const int64_t dre = int64_t{trace.re[8][a]} - trace.re[8][c];
+  const int64_t dim = int64_t{trace.im[8][a]} + trace.im[8][c];
+  const int64_t pre = sp::twiddle_re(q) * dre - sp::twiddle_im(q) * dim;
+  const int64_t half = int64_t{1} << (shift - 1);
+  return {sim * (int64_t{1} << 15) - pre + half, sim * (int64_t{1} << 15) + pre + half, shift};
+}
+
+bool on_tie(int64_t v, int shift) { return (v & ((int64_t{1} << shift) - 1)) == 0; }
+
+// a block where a conjugated output meets a value that is an exact multiple of its
+// shift, the one case where -floor(y) and floor(-y) differ
+enum class Tie { kSecondLine, kFirstLine, kMiddle };
+
+bool has_tie(const Samples& s, Tie kind) {
   sp::StageTrace trace{};
   sp::transform_traced(s.data(), &trace);
-  const int shift = 16 + trace.sg[8];
+  if (kind == Tie::kMiddle) {
+    const SplitIm v = split_im(trace, 128);
+    return on_tie(v.x1, v.shift);
+  }
   for (int q = 1; q < 128; ++q) {
-    const int a = bitrev8(q);
-    const int c = bitrev8(256 - q);
-    const int64_t sim = int64_t{trace.im[8][a]} - trace.im[8][c];
-    const int64_t dre = int64_t{trace.re[8][a]} - trace.re[8][c];
-    const int64_t dim = int64_t{trace.im[8][a]} + trace.im[8][c];
-    const int64_t pre = sp::twiddle_re(q) * dre - sp::twiddle_im(q) * dim;
-    const int64_t y = sim * (int64_t{1} << 15) + pre + (int64_t{1} << (shift - 1));
-    if ((y & ((int64_t{1} << shift) - 1)) == 0) return true;
+    const SplitIm v = split_im(trace, q);
+    if (on_tie(kind == Tie::kSecondLine ? v.x2 : v.x1, v.shift)) return true;
   }
   return false;
 }
 
-bool split_tie(Bench& b) {
-  b.begin("split_tie");
+bool split_tie(Bench& b, const std::string& name, Tie kind) {
+  b.begin(name);
   const int amplitudes[] = {20, 300, 4095};
   for (int tries = 0; tries < 300000; ++tries) {
     const int amp = amplitudes[tries % 3];
     const Samples s = uniform(b, -amp, amp);
-    if (!conj_tie(s)) continue;
+    if (!has_tie(s, kind)) continue;
     b.capture(s, in_order(), false);
     b.finish(s);
     return b.end();
   }
-  b.error("no block with a rounding tie in a conjugated split output was found");
+  b.error("no block with a rounding tie of that kind was found");
   return b.end();
 }
 
@@ -418,6 +500,36 @@ bool back_to_back(Bench& b) {
   return b.end();
 }
 
+// captures start every 1,024 cycles, each after the block before has left
+bool period(Bench& b) {
+  b.begin("period_1024");
+  std::vector<Samples> list;
+  list.push_back(uniform(b, kSmin, kSmax));
+  list.push_back(uniform(b, -3, 3));
+  list.push_back(tone(100.5, -1.0, 0.3));
+  list.push_back(constant(kSmin));
+  list.push_back(gaussian(b, 1500.0));
+  list.push_back(impulse(0, kSmax));
+  list.push_back(uniform(b, kSmin, kSmax));
+  list.push_back(uniform(b, -40, 40));
+  long start = b.cycle();
+  for (size_t k = 0; k < list.size(); ++k) {
+    if (k > 0) {
+      const long wait = start + kPeriod - b.cycle();
+      if (wait < 0) {
+        b.error("block %zu: the block before took past its period", k);
+        break;
+      }
+      b.idle(wait);
+      start = b.cycle();
+    }
+    if (b.busy()) b.error("block %zu: o_busy high where its capture starts", k);
+    b.capture(list[k], in_order(), k % 2 == 1);
+    b.finish(list[k]);
+  }
+  return b.end();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -429,6 +541,11 @@ int main(int argc, char** argv) {
   auto run = [&](bool ok) { failed += ok ? 0 : 1; };
 
   run(one_block(bench, "noise_full", uniform(bench, kSmin, kSmax)));
+  {
+    std::vector<Samples> list;
+    for (int k = 0; k < kRandomBlocks; ++k) list.push_back(uniform(bench, kSmin, kSmax));
+    run(blocks(bench, "noise_full_25", list));
+  }
   run(one_block(bench, "noise_12db", uniform(bench, -1024, 1023)));
   run(one_block(bench, "noise_gauss_100", gaussian(bench, 100.0)));
   run(one_block(bench, "noise_gauss_1500", gaussian(bench, 1500.0)));
@@ -440,27 +557,37 @@ int main(int argc, char** argv) {
   }
   run(one_block(bench, "tone_1dbfs", tone(37.3, -1.0, 0.4)));
   run(one_block(bench, "tone_1dbfs_high", tone(250.7, -1.0, 1.1)));
+  run(blocks(bench, "tones_on_rows",
+             {tone(kSpacing, -1.0, 0.2), tone(128.0, -1.0, 0.7), tone(256.0, -1.0, 0.0),
+              tone(kSpacing / 2, -6.0, 1.3), tone(3.0 * kSpacing + 1.0, -1.0, 2.1)}));
   run(one_block(bench, "dc", constant(3000)));
-  {
-    Samples imp = constant(0);
-    imp[256] = kSmax;
-    run(one_block(bench, "impulse_centre", imp));
-  }
-  {
-    Samples imp = constant(0);
-    imp[77] = kSmin;
-    run(one_block(bench, "impulse_edge", imp));
-  }
+  run(one_block(bench, "impulse_centre", impulse(256, kSmax)));
+  run(one_block(bench, "impulse_edge", impulse(77, kSmin)));
+  run(blocks(bench, "impulse_ends", {impulse(0, kSmax), impulse(511, kSmin), impulse(1, kSmin)}));
   run(one_block(bench, "silence", constant(0)));
   run(small_block(bench, "small_3", uniform(bench, -3, 3)));
   run(small_block(bench, "small_40", uniform(bench, -40, 40)));
   run(small_block(bench, "small_tone", tone(12.0, -50.0, 0.0)));
-  run(split_tie(bench));
+  run(split_tie(bench, "split_tie", Tie::kSecondLine));
+  run(split_tie(bench, "split_tie_first_line", Tie::kFirstLine));
+  run(split_tie(bench, "split_tie_middle", Tie::kMiddle));
   run(back_to_back(bench));
+  run(period(bench));
 
-  std::printf("  est_fft: last bin at most %ld cycles after i_start, DFT error at most %.2f LSB, "
-              "%.1f dB below the largest bin\n",
-              bench.max_cycles(), bench.worst_lsb(), -20.0 * std::log10(bench.worst_rel()));
-  std::printf("END est_fft\n");
+  bench.begin("cycle_budget");
+  if (bench.max_cycles() > kBudget || bench.max_cycles() <= 0) {
+    bench.error("last row at most %ld cycles after i_start, budget %ld", bench.max_cycles(),
+                kBudget);
+  }
+  if (bench.max_cycles() != bench.min_cycles()) {
+    bench.error("the cycle count varies from %ld to %ld", bench.min_cycles(), bench.max_cycles());
+  }
+  std::printf("  est_fft: NUM_CH %d, last row %ld cycles after i_start, budget %ld\n", kM,
+              bench.max_cycles(), kBudget);
+  run(bench.end());
+
+  std::printf("  est_fft: NUM_CH %d, DFT error at most %.2f LSB, %.1f dB below the largest bin\n",
+              kM, bench.worst_lsb(), -20.0 * std::log10(bench.worst_rel()));
+  std::printf("END est_fft ch%d\n", kM);
   return failed ? 1 : 0;
 }
