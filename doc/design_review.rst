@@ -382,6 +382,20 @@ timeline, and its figures are in :doc:`estimator`.
        reads the epoch sums through a port that never waits.
      - ``est_short_window_runs`` (NUM_CH 4, WIN_LOG2 12), assertion in
        ``tic_est_ctrl``
+   * - DR-23 cross-spectral pass against the 1,024-clock block
+     - With MASK 2 a block has 984, 1,888 and 3,456 unmasked pairs at NUM_CH
+       4, 8 and 16. At 1, 2 and 4 pairs per clock and the fixed cycles of the
+       earlier pass, a pass took about 1,142, 1,058 and 986 cycles, so every
+       other block would be lost at one block per 1,024 clocks.
+     - serious
+     - The spectrum and the weights are kept in rows of one class of bins,
+       each row is read once, and the pass takes one bin per cycle with its
+       ``M/2`` pairs, skipping the masked classes. The pass takes
+       ``512 - 5 M + 8`` cycles (500, 480 and 440), against a budget of 900.
+       The buffers, the weights and ``P`` are in RAM macros.
+     - ``make -C dv/unit/est_xspec test`` (cycle count of every pass against
+       900 and back-to-back passes every 1,024 cycles), assertions in
+       ``tic_est_ctrl`` that no capture or pass meets a busy engine
 
 Qualifier and loop corrections
 ------------------------------

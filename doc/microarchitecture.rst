@@ -257,7 +257,32 @@ eligibility in the cycle they reach ``tic_loop``.
 
 The slot counter of ``tic_est_ctrl`` starts with the first window-start word
 that reaches the path after reset, 35 cycles after the word was presented at
-``i_data``.
+``i_data``. The path takes one block every 1,024 word slots on the timeline
+of :doc:`estimator`.
+
+The spectrum buffers and the weights of ``tic_est_xspec`` and ``P`` of
+``tic_est_weight`` are one-port macros behind ``tic_ram_sp``, one row of
+``NUM_CH`` bins a word, ``256 / NUM_CH + 1`` words deep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - ``NUM_CH`` 4
+     - ``NUM_CH`` 8
+     - ``NUM_CH`` 16
+   * - spectrum buffer, each of two
+     - 65 x 128, two ``fakeram7_128x64``
+     - 33 x 256, one ``fakeram7_64x256``
+     - 17 x 512, two ``fakeram7_64x256``
+   * - weights
+     - 65 x 64, one ``fakeram7_128x64``
+     - 33 x 128, one ``fakeram7_64x256``
+     - 17 x 256, one ``fakeram7_64x256``
+   * - ``P``
+     - 65 x 192, three ``fakeram7_128x64``
+     - 33 x 384, two ``fakeram7_64x256``
+     - 17 x 768, three ``fakeram7_64x256``
 
 Qualifier
 ---------

@@ -2,8 +2,8 @@ module tic_est_ctrl
   import tic_pkg::*;
 #(
     parameter  int NUM_CH         = 8,
-    parameter  int CAPTURE_COUNT  = 512,
-    parameter  int COMPLETE_SLOTS = 4160,
+    parameter  int CAPTURE_COUNT  = EST_CAPTURE_COUNT,
+    parameter  int COMPLETE_SLOTS = EST_COMPLETE_SLOTS,
     localparam int MODES          = NUM_CH / 2,
     localparam int MODE_W         = $clog2(MODES),
     localparam int SUMS           = 7,
@@ -38,6 +38,7 @@ module tic_est_ctrl
     input  logic                                           i_fft_busy,
     output logic                                           o_xspec_wr_buf,
     output logic                                           o_xspec_start,
+    output logic                                           o_xspec_rd_buf,
     input  logic                                           i_xspec_busy,
     input  logic                                           i_xspec_done,
     input  logic [     MODES-1:0][SUMS-1:0][BLK_SUM_W-1:0] i_xspec_sum,
@@ -57,7 +58,7 @@ module tic_est_ctrl
 );
 
   localparam int CH_W = $clog2(NUM_CH);
-  localparam int COUNT_W = 11;
+  localparam int COUNT_W = EST_PERIOD_LOG2;
   localparam int PERIOD_W = 2;
   localparam int ENTRIES = 1 << PERIOD_W;
   localparam int SLOT_W = COUNT_W + PERIOD_W;
@@ -72,7 +73,7 @@ module tic_est_ctrl
     $error("NUM_CH must be 4, 8 or 16");
   end
   if (COMPLETE_PERIODS != 2) begin : g_bad_complete
-    $error("COMPLETE_SLOTS must be 4096 to 6143");
+    $error("COMPLETE_SLOTS must be 2048 to 3071");
   end
   localparam bit CAPTURE_OK = CAPTURE_COUNT % QUAL_WORDS == 0
       && CAPTURE_COUNT % WINDOW_GRID + CAP_WORDS <= WINDOW_GRID;
@@ -138,16 +139,24 @@ module tic_est_ctrl
   assign pass_ent      = period - period_t'(1);
   assign done_ent      = period - period_t'(COMPLETE_PERIODS);
 
-  // capture
+  // capture, and the transform into the spectrum buffer of the capture's period
+  logic fft_go;
+
+  assign fft_go = live & cap_on_r & (count == COUNT_W'(CAP_WORDS));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cap_on_r    <= 1'b0;
-      o_cap_we    <= 1'b0;
-      o_fft_start <= 1'b0;
+      cap_on_r       <= 1'b0;
+      o_cap_we       <= 1'b0;
+      o_fft_start    <= 1'b0;
+      o_xspec_wr_buf <= 1'b0;
     end else begin
       cap_on_r    <= live & cap_on;
       o_cap_we    <= live & cap_on;
-      o_fft_start <= live & cap_on_r & (count == COUNT_W'(CAP_WORDS));
+      o_fft_start <= fft_go;
+      if (fft_go) begin
+        o_xspec_wr_buf <= period[0];
+      end
     end
   end
 
@@ -190,8 +199,10 @@ module tic_est_ctrl
     end
   end
 
-  // cross-spectral pass of the block captured one period earlier
+  // cross-spectral pass of the block captured one period earlier, decided at count 0 and
+  // started at count 2, after the last row that a transform of 992 cycles can write
   logic    pass_start;
+  logic    pass_go_r;
   logic    pass_run_r;
   period_t pass_ent_r;
   logic    form_go;
@@ -202,13 +213,15 @@ module tic_est_ctrl
     if (!i_rst_n) begin
       pass_run_r     <= 1'b0;
       pass_ent_r     <= '0;
+      pass_go_r      <= 1'b0;
       o_xspec_start  <= 1'b0;
-      o_xspec_wr_buf <= 1'b0;
+      o_xspec_rd_buf <= 1'b0;
       o_p_add        <= 1'b0;
     end else begin
-      o_xspec_start <= pass_start;
-      if (live) begin
-        o_xspec_wr_buf <= period[0];
+      pass_go_r     <= pass_start;
+      o_xspec_start <= pass_go_r;
+      if (pass_go_r) begin
+        o_xspec_rd_buf <= pass_ent_r[0];
       end
       if (pass_start) begin
         pass_run_r <= 1'b1;
@@ -424,8 +437,7 @@ module tic_est_ctrl
   end
 
   a_capture_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cap_start |-> !i_fft_busy && !i_forming && !form_req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_start |-> !i_forming && !form_req_r);
 
   a_fold_same_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -437,9 +449,21 @@ module tic_est_ctrl
   a_fft_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fft_start |-> !i_fft_busy);
 
+  // no capture and no pass is refused for a busy engine outside the pause for the weights
+  a_capture_engines_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cap_we |-> !i_fft_busy);
+
+  a_pass_engine_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    period_start && ent_valid_r[pass_ent] && !paused |-> !i_xspec_busy && !pass_run_r);
+
+  a_pass_after_transform :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_xspec_start |-> !i_fft_busy && !i_xspec_busy && o_xspec_rd_buf == o_xspec_wr_buf);
+
   a_pass_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pass_start |-> !i_xspec_busy && !pass_run_r && !i_fft_busy);
+    pass_start |-> !i_xspec_busy && !pass_run_r);
 
   a_pass_judged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_start |-> ent_judged_r[pass_ent]);

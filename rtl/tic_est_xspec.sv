@@ -2,55 +2,52 @@ module tic_est_xspec
   import tic_pkg::*;
 #(
     parameter  int NUM_CH   = 8,
-    localparam int IDX_W    = 8,
-    localparam int BIN_W    = 32,
-    localparam int EXP_W    = 5,
+    localparam int ROW_W    = EST_ROW_IDX_W,
+    localparam int POS_W    = $clog2(NUM_CH),
+    localparam int EXP_W    = EST_EXP_W,
     localparam int WEIGHT_W = 16,
     localparam int Q_W      = 30
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_bin_valid,
-    input  logic          [   IDX_W-1:0] i_bin_idx,
-    input  logic          [   BIN_W-1:0] i_bin_lo,
-    input  logic          [   BIN_W-1:0] i_bin_hi,
-    input  logic          [   EXP_W-1:0] i_bin_exp,
-    input  logic                         i_wr_buf,
-    input  logic                         i_start,
-    input  logic                         i_r_we,
-    input  logic          [   IDX_W-1:0] i_r_idx,
-    input  logic          [WEIGHT_W-1:0] i_r_data,
-    output logic                         o_busy,
-    output logic                         o_q_valid,
-    output logic          [   IDX_W-1:0] o_q_idx,
-    output logic          [     Q_W-1:0] o_q,
-    output logic          [   EXP_W-1:0] o_q_exp,
-    output logic                         o_done,
-    output est_blk_sums_t [NUM_CH/2-1:0] o_sum,
-    output logic          [   EXP_W-1:0] o_exp
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_row_valid,
+    input  logic          [   ROW_W-1:0]               i_row_idx,
+    input  est_cplx_t     [  NUM_CH-1:0]               i_row,
+    input  logic          [   EXP_W-1:0]               i_row_exp,
+    input  logic                                       i_wr_buf,
+    input  logic                                       i_start,
+    input  logic                                       i_rd_buf,
+    input  logic                                       i_r_we,
+    input  logic          [   ROW_W-1:0]               i_r_row,
+    input  logic          [  NUM_CH-1:0][WEIGHT_W-1:0] i_r_data,
+    output logic                                       o_busy,
+    output logic                                       o_q_valid,
+    output logic          [   ROW_W-1:0]               o_q_row,
+    output logic          [   POS_W-1:0]               o_q_pos,
+    output logic                                       o_q_last,
+    output logic          [     Q_W-1:0]               o_q,
+    output logic          [   EXP_W-1:0]               o_q_exp,
+    output logic                                       o_done,
+    output est_blk_sums_t [NUM_CH/2-1:0]               o_sum,
+    output logic          [   EXP_W-1:0]               o_exp
 );
 
-  localparam int COMP_W = BIN_W / 2;
-  localparam int NU_W = 9;
-
-  // bins f = o + j L of one offset o sit at address o of bank j, or mirrored for j >= M/2
   localparam int MODES = NUM_CH / 2;
-  localparam int BANKS = MODES;
   localparam int SPACING = 512 / NUM_CH;
   localparam int OFFSET_W = $clog2(SPACING);
-  localparam int BANK_W = $clog2(BANKS);
-  localparam int POS_W = $clog2(NUM_CH);
+  localparam int ROWS = est_rows(NUM_CH);
+  localparam int ADDR_W = $clog2(ROWS);
+  localparam int FIRST_ROW = EST_MASK + 1;
+  localparam int LAST_ROW = SPACING / 2;
+  localparam int BIN_W = 2 * EST_Y_W;
+  localparam int NU_W = 9;
+  localparam int SPEC_W = NUM_CH * BIN_W;
+  localparam int WROW_W = NUM_CH * WEIGHT_W;
 
-  // two pair lanes at 16 channels, each lane owns every second mode
-  localparam int PAIR_LANES = (NUM_CH == 16) ? 2 : 1;
-  localparam int STEPS = MODES / PAIR_LANES;
-  localparam int STEP_W = $clog2(STEPS);
-
-  // issue to the last block-sum update, lane stages plus the issue register
-  localparam int DRAIN_CYCLES = 7;
+  // last issue to the last block-sum update
+  localparam int DRAIN_CYCLES = 6;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES);
 
-  // elaboration checks
   if (!(NUM_CH == 4 || NUM_CH == 8 || NUM_CH == 16)) begin : g_bad_num_ch
     $error("NUM_CH must be 4, 8 or 16");
   end
@@ -59,152 +56,154 @@ module tic_est_xspec
   typedef logic [WEIGHT_W-1:0] weight_t;
 
   typedef enum logic [2:0] {
+    ST_CLEAR,
     ST_IDLE,
-    ST_LOAD_LO,
-    ST_LOAD_HI,
+    ST_LOAD,
     ST_RUN,
     ST_DRAIN
   } state_e;
 
-  // spectrum write ports, bin q and bin 256 - q never share a bank
-  logic [  BANK_W-1:0] lo_bank;
-  logic [  BANK_W-1:0] hi_bank;
-  logic [   IDX_W-1:0] hi_idx;
-  logic                hi_we;
-  logic [   BANKS-1:0] bank_we;
-  logic [OFFSET_W-1:0] bank_addr[BANKS];
-  bin_t                bank_data[BANKS];
+  state_e               state_r;
+  logic                 pass_buf_r;
+  logic   [  ROW_W-1:0] row_r;
+  logic                 mirror_r;
+  logic   [  POS_W-1:0] pos_r;
+  logic   [DRAIN_W-1:0] drain_r;
+  logic                 done_r;
+  logic   [ ADDR_W-1:0] clear_row_r;
 
-  assign lo_bank = i_bin_idx[IDX_W-1:OFFSET_W];
-  assign hi_idx  = -i_bin_idx;
-  assign hi_bank = hi_idx[IDX_W-1:OFFSET_W];
-  assign hi_we   = (i_bin_idx != '0) && !i_bin_idx[IDX_W-1];
+  logic                 last_pos;
+  logic                 last_row;
+  logic                 read_next;
+  logic                 rd_en;
+  logic   [ ADDR_W-1:0] rd_addr;
+  logic                 rd_buf;
 
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      bank_we[b]   = 1'b0;
-      bank_addr[b] = i_bin_idx[OFFSET_W-1:0];
-      bank_data[b] = i_bin_lo;
-      if (i_bin_valid && lo_bank == BANK_W'(b)) begin
-        bank_we[b] = 1'b1;
-      end else if (i_bin_valid && hi_we && hi_bank == BANK_W'(b)) begin
-        bank_we[b]   = 1'b1;
-        bank_addr[b] = hi_idx[OFFSET_W-1:0];
-        bank_data[b] = i_bin_hi;
-      end
-    end
-  end
+  assign last_pos  = pos_r == POS_W'(NUM_CH - 1);
+  assign last_row  = row_r == ROW_W'(LAST_ROW);
+  assign read_next = state_r == ST_RUN && mirror_r && pos_r == POS_W'(NUM_CH - 2);
+  assign rd_en     = (state_r == ST_IDLE && i_start) || read_next;
+  assign rd_addr   = (state_r == ST_IDLE) ? ADDR_W'(FIRST_ROW) : ADDR_W'(row_r + 1'b1);
+  assign rd_buf    = (state_r == ST_IDLE) ? i_rd_buf : pass_buf_r;
 
-  // spectrum buffers and weights in flip-flops, every bank at or under 4,096 bits
-  state_e                 state_r;
-  logic                   pass_buf_r;
-  logic    [OFFSET_W-1:0] offset_r;
-  logic    [OFFSET_W-1:0] rd_addr;
-  bin_t                   rd_bin     [    2] [BANKS];
-  weight_t                rd_weight  [BANKS];
-
-  assign rd_addr = (state_r == ST_LOAD_HI) ? -offset_r : offset_r;
+  // spectrum buffers, one row a word
+  logic [SPEC_W-1:0] spec_rdata[2];
+  logic [SPEC_W-1:0] row_rdata;
 
   for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
-    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      bin_t spectrum_r[SPACING];
+    logic              wr;
+    logic              rd;
+    logic [ADDR_W-1:0] addr;
 
-      always_ff @(posedge i_clk) begin
-        if (bank_we[bank] && i_wr_buf == 1'(buffer)) begin
-          spectrum_r[bank_addr[bank]] <= bank_data[bank];
-        end
-      end
+    assign wr   = i_row_valid && i_wr_buf == 1'(buffer);
+    assign rd   = rd_en && rd_buf == 1'(buffer);
+    assign addr = wr ? ADDR_W'(i_row_idx) : rd_addr;
 
-      assign rd_bin[buffer][bank] = spectrum_r[rd_addr];
+    tic_ram_sp #(
+        .DEPTH(ROWS),
+        .WIDTH(SPEC_W)
+    ) u_spectrum (
+        .i_clk  (i_clk),
+        .i_en   ((wr || rd) && i_rst_n),
+        .i_we   (wr),
+        .i_addr (addr),
+        .i_wdata(i_row),
+        .o_rdata(spec_rdata[buffer])
+    );
+  end
+
+  assign row_rdata = spec_rdata[pass_buf_r];
+
+  // weights, cleared row by row after reset
+  logic              weight_en;
+  logic              weight_we;
+  logic [ADDR_W-1:0] weight_addr;
+  logic [WROW_W-1:0] weight_wdata;
+  logic [WROW_W-1:0] weight_rdata;
+
+  always_comb begin
+    weight_en    = rd_en;
+    weight_we    = 1'b0;
+    weight_addr  = rd_addr;
+    weight_wdata = i_r_data;
+    if (state_r == ST_CLEAR) begin
+      weight_en    = 1'b1;
+      weight_we    = 1'b1;
+      weight_addr  = clear_row_r;
+      weight_wdata = '0;
+    end else if (i_r_we) begin
+      weight_en   = 1'b1;
+      weight_we   = 1'b1;
+      weight_addr = ADDR_W'(i_r_row);
     end
   end
 
-  // every weight is 0 until the first forming
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_weight
-    weight_t weight_r[SPACING];
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        weight_r <= '{default: '0};
-      end else if (i_r_we && i_r_idx[IDX_W-1:OFFSET_W] == BANK_W'(bank)) begin
-        weight_r[i_r_idx[OFFSET_W-1:0]] <= i_r_data;
-      end
-    end
-
-    assign rd_weight[bank] = weight_r[rd_addr];
-  end
+  tic_ram_sp #(
+      .DEPTH(ROWS),
+      .WIDTH(WROW_W)
+  ) u_weight (
+      .i_clk  (i_clk),
+      .i_en   (weight_en && i_rst_n),
+      .i_we   (weight_we),
+      .i_addr (weight_addr),
+      .i_wdata(weight_wdata),
+      .o_rdata(weight_rdata)
+  );
 
   // block exponent of each buffer
   logic [EXP_W-1:0] buf_exp_r  [2];
   logic [EXP_W-1:0] pass_exp_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_bin_valid) begin
-      buf_exp_r[i_wr_buf] <= i_bin_exp;
+    if (i_row_valid) begin
+      buf_exp_r[i_wr_buf] <= i_row_exp;
     end
-    if (i_start) begin
-      pass_exp_r <= buf_exp_r[!i_wr_buf];
+    if (state_r == ST_IDLE && i_start) begin
+      pass_exp_r <= buf_exp_r[i_rd_buf];
     end
   end
 
-  // pass sequence: offset groups {o, L - o}, each class, bin position, mode step
-  logic               mirror_r;
-  logic [  POS_W-1:0] pos_r;
-  logic [ STEP_W-1:0] step_r;
-  logic [DRAIN_W-1:0] drain_r;
-  logic               done_r;
-  logic               masked;
-  logic               two_classes;
-  logic               last_group;
-  logic               last_step;
-  logic               last_pos;
-
-  assign masked = offset_r <= OFFSET_W'(EST_MASK);
-  assign two_classes = (offset_r != '0) && (offset_r != OFFSET_W'(SPACING / 2));
-  assign last_group = offset_r == OFFSET_W'(SPACING / 2);
-  assign last_step = step_r == (masked ? STEP_W'(1) : STEP_W'(STEPS - 1));
-  assign last_pos = pos_r == (masked ? POS_W'(MODES - 1) : POS_W'(NUM_CH - 1));
-
+  // sequence: rows FIRST_ROW .. LAST_ROW, class c then class L - c, one bin a cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= ST_IDLE;
-      pass_buf_r <= 1'b0;
-      offset_r   <= '0;
-      mirror_r   <= 1'b0;
-      pos_r      <= '0;
-      step_r     <= '0;
-      drain_r    <= '0;
-      done_r     <= 1'b0;
+      state_r     <= ST_CLEAR;
+      pass_buf_r  <= 1'b0;
+      row_r       <= '0;
+      mirror_r    <= 1'b0;
+      pos_r       <= '0;
+      drain_r     <= '0;
+      done_r      <= 1'b0;
+      clear_row_r <= '0;
     end else begin
       done_r <= 1'b0;
       case (state_r)
-        ST_IDLE: begin
-          if (i_start) begin
-            state_r    <= ST_LOAD_LO;
-            pass_buf_r <= !i_wr_buf;
-            offset_r   <= '0;
-            mirror_r   <= 1'b0;
-            pos_r      <= '0;
-            step_r     <= '0;
+        ST_CLEAR: begin
+          clear_row_r <= clear_row_r + 1'b1;
+          if (clear_row_r == ADDR_W'(ROWS - 1)) begin
+            state_r <= ST_IDLE;
           end
         end
-        ST_LOAD_LO: state_r <= ST_LOAD_HI;
-        ST_LOAD_HI: state_r <= ST_RUN;
-        ST_RUN: begin
-          step_r <= last_step ? '0 : step_r + 1'b1;
-          if (last_step) begin
-            pos_r <= last_pos ? '0 : pos_r + 1'b1;
+        ST_IDLE: begin
+          if (i_start) begin
+            state_r    <= ST_LOAD;
+            pass_buf_r <= i_rd_buf;
+            row_r      <= ROW_W'(FIRST_ROW);
+            mirror_r   <= 1'b0;
+            pos_r      <= '0;
           end
-          if (last_step && last_pos) begin
-            if (two_classes && !mirror_r) begin
-              mirror_r <= 1'b1;
-            end else if (last_group) begin
+        end
+        ST_LOAD: state_r <= ST_RUN;
+        ST_RUN: begin
+          pos_r <= pos_r + 1'b1;
+          if (last_pos) begin
+            if (last_row) begin
               state_r <= ST_DRAIN;
               drain_r <= DRAIN_W'(DRAIN_CYCLES - 1);
+            end else if (!mirror_r) begin
+              mirror_r <= 1'b1;
             end else begin
-              state_r  <= ST_LOAD_LO;
               mirror_r <= 1'b0;
-              offset_r <= offset_r + 1'b1;
+              row_r    <= row_r + 1'b1;
             end
           end
         end
@@ -220,107 +219,94 @@ module tic_est_xspec
     end
   end
 
-  // bins and weights of the current group
-  bin_t    group_bin_r   [NUM_CH];
-  weight_t group_weight_r[NUM_CH];
+  // row held in a rotating register: element 0 is bin f and element k its partner f + k L.
+  // class L - c loads the same row reversed, so the read data must stay untouched until then
+  bin_t    rot_bin_r   [NUM_CH];
+  weight_t rot_weight_r[NUM_CH];
+  logic    load_row;
+  logic    load_reversed;
+
+  assign load_row      = state_r == ST_LOAD || (state_r == ST_RUN && last_pos && mirror_r);
+  assign load_reversed = state_r == ST_RUN && last_pos && !mirror_r;
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < BANKS; b++) begin
-      if (state_r == ST_LOAD_LO) begin
-        group_bin_r[b]    <= rd_bin[pass_buf_r][b];
-        group_weight_r[b] <= rd_weight[b];
+    for (int j = 0; j < NUM_CH; j++) begin
+      if (load_row) begin
+        rot_bin_r[j]    <= row_rdata[j*BIN_W+:BIN_W];
+        rot_weight_r[j] <= weight_rdata[j*WEIGHT_W+:WEIGHT_W];
+      end else if (load_reversed) begin
+        rot_bin_r[j]    <= row_rdata[(NUM_CH-1-j)*BIN_W+:BIN_W];
+        rot_weight_r[j] <= weight_rdata[(NUM_CH-1-j)*WEIGHT_W+:WEIGHT_W];
+      end else begin
+        rot_bin_r[j]    <= rot_bin_r[(j+1)%NUM_CH];
+        rot_weight_r[j] <= rot_weight_r[(j+1)%NUM_CH];
       end
-      if (state_r == ST_LOAD_HI) begin
-        group_bin_r[BANKS+b]    <= rd_bin[pass_buf_r][b];
-        group_weight_r[BANKS+b] <= rd_weight[b];
-      end
     end
   end
 
-  // group entry of bin position j, the upper half of a class is the conjugate of the other class
-  function automatic logic [POS_W-1:0] entry_of(input logic mirror, input logic [POS_W-1:0] pos);
-    logic upper;
-    upper = pos[POS_W-1];
-    return {mirror ^ upper, upper ? ~pos[POS_W-2:0] : pos[POS_W-2:0]};
-  endfunction
+  // bin of the issue, f = {j, c} or {j, L - c}, read as signed it is nu(f)
+  logic                       issue;
+  logic        [OFFSET_W-1:0] class_offset;
+  logic signed [    NU_W-1:0] issue_nu;
 
-  function automatic bin_t conj_if(input logic upper, input bin_t bin);
-    logic signed [COMP_W-1:0] im;
-    im = bin[BIN_W-1:COMP_W];
-    return upper ? {-im, bin[COMP_W-1:0]} : bin;
-  endfunction
-
-  // issue
-  logic [OFFSET_W-1:0] class_offset;
-  logic [    NU_W-1:0] bin_f;
-  logic                issue_pair;
-  logic                issue_q;
-
-  assign class_offset = mirror_r ? -offset_r : offset_r;
-  assign bin_f = {pos_r, class_offset};
-  assign issue_pair = (state_r == ST_RUN) && !masked;
-  assign issue_q = (state_r == ST_RUN) && (step_r == '0) && !pos_r[POS_W-1] && (bin_f != '0);
-
-  bin_t                     pair_f_r;
-  logic signed [  NU_W-1:0] pair_nu_r;
-  logic                     pair_valid_r;
-  logic        [STEP_W-1:0] pair_step_r;
-  bin_t                     pair_g_r     [PAIR_LANES];
-  weight_t                  pair_weight_r[PAIR_LANES];
-  logic                     q_valid_r    [         3];
-  logic        [ IDX_W-1:0] q_idx_r      [         3];
-
-  // lane l pairs f with bin g = f + (step PAIR_LANES + l + 1) L
-  logic        [ POS_W-1:0] pos_g        [PAIR_LANES];
-
-  always_comb begin
-    for (int l = 0; l < PAIR_LANES; l++) begin
-      pos_g[l] = pos_r + POS_W'(int'(step_r) * PAIR_LANES + l + 1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pair_f_r    <= conj_if(pos_r[POS_W-1], group_bin_r[entry_of(mirror_r, pos_r)]);
-    pair_nu_r   <= bin_f;
-    pair_step_r <= step_r;
-    for (int l = 0; l < PAIR_LANES; l++) begin
-      pair_g_r[l]      <= conj_if(pos_g[l][POS_W-1], group_bin_r[entry_of(mirror_r, pos_g[l])]);
-      pair_weight_r[l] <= group_weight_r[entry_of(mirror_r, pos_g[l])];
-    end
-    q_idx_r[0] <= bin_f[IDX_W-1:0];
-    q_idx_r[1] <= q_idx_r[0];
-    q_idx_r[2] <= q_idx_r[1];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pair_valid_r <= 1'b0;
-      q_valid_r    <= '{default: 1'b0};
-    end else begin
-      pair_valid_r <= issue_pair;
-      q_valid_r[0] <= issue_q;
-      q_valid_r[1] <= q_valid_r[0];
-      q_valid_r[2] <= q_valid_r[1];
-    end
-  end
+  assign issue        = state_r == ST_RUN;
+  assign class_offset = mirror_r ? OFFSET_W'(SPACING - int'(row_r)) : OFFSET_W'(row_r);
+  assign issue_nu     = {pos_r, class_offset};
 
   // |Y(f)|^2, shared by the lanes
   logic signed [BIN_W-1:0] sq_re_r;
   logic signed [BIN_W-1:0] sq_im_r;
   logic        [  Q_W-1:0] q_r;
+  bin_t                    bin_f;
+
+  assign bin_f = rot_bin_r[0];
 
   always_ff @(posedge i_clk) begin
-    sq_re_r <= $signed(pair_f_r[COMP_W-1:0]) * $signed(pair_f_r[COMP_W-1:0]);
-    sq_im_r <= $signed(pair_f_r[BIN_W-1:COMP_W]) * $signed(pair_f_r[BIN_W-1:COMP_W]);
+    sq_re_r <= $signed(bin_f[EST_Y_W-1:0]) * $signed(bin_f[EST_Y_W-1:0]);
+    sq_im_r <= $signed(bin_f[BIN_W-1:EST_Y_W]) * $signed(bin_f[BIN_W-1:EST_Y_W]);
     q_r     <= Q_W'(sq_re_r + sq_im_r);
   end
 
-  // pair lanes
-  est_blk_sums_t [STEPS-1:0] lane_sum[PAIR_LANES];
+  // q of the bins below 256, element of the row for P
+  localparam int Q_DELAY = 2;
 
-  for (genvar lane = 0; lane < PAIR_LANES; lane++) begin : g_lane
+  logic             q_take;
+  logic [POS_W-1:0] q_pos;
+  logic             q_last;
+  logic             q_valid_r[Q_DELAY];
+  logic [ROW_W-1:0] q_row_r  [Q_DELAY];
+  logic [POS_W-1:0] q_pos_r  [Q_DELAY];
+  logic             q_last_r [Q_DELAY];
+
+  assign q_take = issue && !pos_r[POS_W-1];
+  assign q_pos  = mirror_r ? ~pos_r : pos_r;
+  assign q_last = pos_r == POS_W'(MODES - 1) && (mirror_r || last_row);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_valid_r <= '{default: 1'b0};
+    end else begin
+      q_valid_r[0] <= q_take;
+      for (int s = 1; s < Q_DELAY; s++) begin
+        q_valid_r[s] <= q_valid_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q_row_r[0]  <= row_r;
+    q_pos_r[0]  <= q_pos;
+    q_last_r[0] <= q_last;
+    for (int s = 1; s < Q_DELAY; s++) begin
+      q_row_r[s]  <= q_row_r[s-1];
+      q_pos_r[s]  <= q_pos_r[s-1];
+      q_last_r[s] <= q_last_r[s-1];
+    end
+  end
+
+  // one lane per mode, lane k pairs f with element k
+  for (genvar mode = 1; mode <= MODES; mode++) begin : g_lane
     tic_est_xspec_lane #(
-        .SLOTS   (STEPS),
         .BIN_W   (BIN_W),
         .WEIGHT_W(WEIGHT_W),
         .NU_W    (NU_W),
@@ -328,77 +314,85 @@ module tic_est_xspec
     ) u_lane (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
-        .i_clear (i_start),
-        .i_valid (pair_valid_r),
-        .i_slot  (pair_step_r),
-        .i_bin_f (pair_f_r),
-        .i_bin_g (pair_g_r[lane]),
-        .i_weight(pair_weight_r[lane]),
-        .i_nu    (pair_nu_r),
+        .i_clear (state_r == ST_IDLE && i_start),
+        .i_valid (issue),
+        .i_conj  (mirror_r),
+        .i_bin_f (bin_f),
+        .i_bin_g (rot_bin_r[mode]),
+        .i_weight(rot_weight_r[mode]),
+        .i_nu    (issue_nu),
         .i_q     (q_r),
-        .o_sum   (lane_sum[lane])
+        .o_sum   (o_sum[mode-1])
     );
-
-    for (genvar step = 0; step < STEPS; step++) begin : g_mode
-      assign o_sum[step*PAIR_LANES+lane] = lane_sum[lane][step];
-    end
   end
 
   assign o_busy    = state_r != ST_IDLE;
   assign o_done    = done_r;
   assign o_exp     = pass_exp_r;
-  assign o_q_valid = q_valid_r[2];
-  assign o_q_idx   = q_idx_r[2];
+  assign o_q_valid = q_valid_r[Q_DELAY-1];
+  assign o_q_row   = q_row_r[Q_DELAY-1];
+  assign o_q_pos   = q_pos_r[Q_DELAY-1];
+  assign o_q_last  = q_last_r[Q_DELAY-1];
   assign o_q       = q_r;
   assign o_q_exp   = pass_exp_r;
 
 `ifndef SYNTHESIS
-  logic [255:0] q_seen_r;
-  logic         pass_open_r;
+  localparam int BINS = 512 - 5 * NUM_CH;
+  localparam int PASS_CYCLES = BINS + 8;
+
+  int   pass_count_r;
+  int   issue_count_r;
+  logic pass_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      q_seen_r    <= '0;
-      pass_open_r <= 1'b0;
+      pass_count_r  <= 0;
+      issue_count_r <= 0;
+      pass_open_r   <= 1'b0;
     end else begin
       if (o_done) begin
         pass_open_r <= 1'b0;
       end
-      if (i_start) begin
-        q_seen_r    <= '0;
-        pass_open_r <= 1'b1;
-      end else if (o_q_valid) begin
-        q_seen_r[o_q_idx] <= 1'b1;
+      if (state_r == ST_IDLE && i_start) begin
+        pass_count_r  <= 0;
+        issue_count_r <= 0;
+        pass_open_r   <= 1'b1;
+      end else begin
+        pass_count_r <= pass_count_r + 1;
+        if (issue) begin
+          issue_count_r <= issue_count_r + 1;
+        end
       end
     end
   end
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !o_busy && (!pass_open_r || o_done));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
 
   a_weight_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_we |-> !o_busy && i_r_idx != '0);
-
-  a_bin_idx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bin_valid |-> i_bin_idx <= 8'd128);
-
-  a_bin_other_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_bin_valid && o_busy |-> i_wr_buf != pass_buf_r);
+    i_r_we |-> state_r == ST_IDLE && !i_start && int'(i_r_row) < ROWS);
 
-  a_q_once :
+  a_row_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> int'(i_row_idx) < ROWS);
+
+  // the transform writes the other buffer, never the one the pass reads
+  a_row_other_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_q_valid |-> pass_open_r && o_q_idx != '0 && !q_seen_r[o_q_idx]);
+    i_row_valid && rd_en |-> i_wr_buf != rd_buf);
 
-  a_q_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q_valid |=> !o_q_valid);
+  a_row_not_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_row_valid && o_busy && state_r != ST_CLEAR |-> i_wr_buf != pass_buf_r);
 
-  a_q_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> &q_seen_r[255:1]);
+  a_issue_masked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> class_offset > OFFSET_W'(EST_MASK)
+              && int'(class_offset) < SPACING - EST_MASK);
 
-  a_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> pass_open_r);
+  a_pass_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> pass_open_r && pass_count_r == PASS_CYCLES - 1 && issue_count_r == BINS);
 `endif
 
 endmodule

@@ -1,26 +1,24 @@
 module tic_est_xspec_lane
   import tic_pkg::*;
 #(
-    parameter int SLOTS = 2,
     parameter int BIN_W = 32,
     parameter int WEIGHT_W = 16,
     parameter int NU_W = 9,
     parameter int Q_W = 30
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_clear,
-    input  logic                              i_valid,
-    input  logic          [$clog2(SLOTS)-1:0] i_slot,
-    input  logic          [        BIN_W-1:0] i_bin_f,
-    input  logic          [        BIN_W-1:0] i_bin_g,
-    input  logic          [     WEIGHT_W-1:0] i_weight,
-    input  logic signed   [         NU_W-1:0] i_nu,
-    input  logic          [          Q_W-1:0] i_q,
-    output est_blk_sums_t [        SLOTS-1:0] o_sum
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_clear,
+    input  logic                         i_valid,
+    input  logic                         i_conj,
+    input  logic          [   BIN_W-1:0] i_bin_f,
+    input  logic          [   BIN_W-1:0] i_bin_g,
+    input  logic          [WEIGHT_W-1:0] i_weight,
+    input  logic signed   [    NU_W-1:0] i_nu,
+    input  logic          [     Q_W-1:0] i_q,
+    output est_blk_sums_t                o_sum
 );
 
-  localparam int SLOT_W = $clog2(SLOTS);
   localparam int COMP_W = BIN_W / 2;
   localparam int PROD_W = 2 * COMP_W;
   localparam int HALF_W = 16;
@@ -54,24 +52,16 @@ module tic_est_xspec_lane
     return nu_prod_t'(nu * $signed(value));
   endfunction
 
-  // valid and mode slot, one bit per stage
+  // valid, one bit per stage
   localparam int STAGES = 6;
 
   logic [STAGES-1:0] valid_r;
-  logic [SLOT_W-1:0] slot_r  [STAGES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
       valid_r <= {valid_r[STAGES-2:0], i_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    slot_r[0] <= i_slot;
-    for (int s = 1; s < STAGES; s++) begin
-      slot_r[s] <= slot_r[s-1];
     end
   end
 
@@ -90,6 +80,7 @@ module tic_est_xspec_lane
   prod_t                      im_im_r;
   prod_t                      im_re_r;
   prod_t                      re_im_r;
+  logic                       conj_r;
   logic        [WEIGHT_W-1:0] weight_r[2];
   logic signed [    NU_W-1:0] nu_r    [4];
   // a valid pair never has nu = -256 (bin 256 is masked), so nu^2 fits 16 bits unsigned
@@ -100,6 +91,7 @@ module tic_est_xspec_lane
     im_im_r     <= g_im * f_im;
     im_re_r     <= g_im * f_re;
     re_im_r     <= g_re * f_im;
+    conj_r      <= i_conj;
     weight_r[0] <= i_weight;
     weight_r[1] <= weight_r[0];
     nu_r[0]     <= i_nu;
@@ -112,13 +104,13 @@ module tic_est_xspec_lane
     end
   end
 
-  // cross spectrum
+  // cross spectrum, conjugated when both bins were read as conjugates
   prod_t cross_re_r;
   prod_t cross_im_r;
 
   always_ff @(posedge i_clk) begin
     cross_re_r <= re_re_r + im_im_r;
-    cross_im_r <= im_re_r - re_im_r;
+    cross_im_r <= conj_r ? re_im_r - im_re_r : im_re_r - re_im_r;
   end
 
   // weight products split at bit 16, only the carry of the low product is kept
@@ -189,29 +181,24 @@ module tic_est_xspec_lane
     term_r.s2   <= (EST_S2_W'(s2_hi_r) << HALF_W) + EST_S2_W'(s2_lo_r);
   end
 
-  // block sums, one set per mode slot
-  est_blk_sums_t sum_r;
+  // block sums of the lane's mode
   est_blk_sums_t sum_nxt;
-  logic [SLOT_W-1:0] sum_slot;
-
-  assign sum_slot = slot_r[STAGES-1];
-  assign sum_r    = o_sum[sum_slot];
 
   always_comb begin
-    sum_nxt.u_re = sum_r.u_re + term_r.u_re;
-    sum_nxt.u_im = sum_r.u_im + term_r.u_im;
-    sum_nxt.v_re = sum_r.v_re + term_r.v_re;
-    sum_nxt.v_im = sum_r.v_im + term_r.v_im;
-    sum_nxt.s0   = sum_r.s0 + term_r.s0;
-    sum_nxt.s1   = sum_r.s1 + term_r.s1;
-    sum_nxt.s2   = sum_r.s2 + term_r.s2;
+    sum_nxt.u_re = o_sum.u_re + term_r.u_re;
+    sum_nxt.u_im = o_sum.u_im + term_r.u_im;
+    sum_nxt.v_re = o_sum.v_re + term_r.v_re;
+    sum_nxt.v_im = o_sum.v_im + term_r.v_im;
+    sum_nxt.s0   = o_sum.s0 + term_r.s0;
+    sum_nxt.s1   = o_sum.s1 + term_r.s1;
+    sum_nxt.s2   = o_sum.s2 + term_r.s2;
   end
 
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
       o_sum <= '0;
     end else if (valid_r[STAGES-1]) begin
-      o_sum[sum_slot] <= sum_nxt;
+      o_sum <= sum_nxt;
     end
   end
 

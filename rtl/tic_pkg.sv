@@ -255,6 +255,21 @@ package tic_pkg;
   // bins within this circular distance of a multiple of 512 / NUM_CH carry no pairs
   localparam int EST_MASK = 2;
 
+  // one block every EST_PERIOD word slots, capture at EST_CAPTURE_COUNT of the slot counter
+  localparam int EST_PERIOD_LOG2 = 10;
+  localparam int EST_CAPTURE_COUNT = 512;
+
+  // a block completes this many word slots after its capture start
+  localparam int EST_COMPLETE_SLOTS = 2112;
+
+  // spectrum rows: row c holds bins c + j * 512 / NUM_CH, j = 0 .. NUM_CH - 1, for
+  // c = 0 .. 256 / NUM_CH, so every pass step finds its bin and its partners in one row
+  localparam int EST_ROW_IDX_W = 7;
+
+  function automatic int est_rows(input int num_ch);
+    return 256 / num_ch + 1;
+  endfunction
+
   typedef struct packed {
     logic signed [EST_Y_W-1:0] im;
     logic signed [EST_Y_W-1:0] re;

@@ -89,6 +89,46 @@ module tic_ram_sp #(
           .rd_out (rdata_wide[h*HALF_W+:HALF_W])
       );
     end
+  end else if (DEPTH > 64 && DEPTH <= 128 && WIDTH % 64 == 0) begin : g_rows_128x64
+    // spectrum, weight and power rows of the spectral path, tiled across the width
+    localparam int MACRO_W = 64;
+    localparam int TILES = WIDTH / MACRO_W;
+
+    for (genvar t = 0; t < TILES; t++) begin : g_tile
+      fakeram7_128x64 u_ram (
+          .clk    (i_clk),
+          .ce_in  (i_en),
+          .we_in  (i_we),
+          .addr_in(7'(i_addr)),
+          .wd_in  (i_wdata[t*MACRO_W+:MACRO_W]),
+          .rd_out (macro_rdata[t*MACRO_W+:MACRO_W])
+      );
+    end
+  end else if (DEPTH > 8 && DEPTH < 64 && WIDTH % 64 == 0) begin : g_rows_64x256
+    localparam int MACRO_W = 256;
+    localparam int TILES = (WIDTH + MACRO_W - 1) / MACRO_W;
+    localparam int PAD_W = TILES * MACRO_W;
+    logic [PAD_W-1:0] wdata_wide;
+    logic [PAD_W-1:0] rdata_wide;
+
+    assign wdata_wide  = PAD_W'(i_wdata);
+    assign macro_rdata = rdata_wide[WIDTH-1:0];
+
+    if (PAD_W > WIDTH) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^rdata_wide[PAD_W-1:WIDTH];
+    end
+
+    for (genvar t = 0; t < TILES; t++) begin : g_tile
+      fakeram7_64x256 u_ram (
+          .clk    (i_clk),
+          .ce_in  (i_en),
+          .we_in  (i_we),
+          .addr_in(6'(i_addr)),
+          .wd_in  (wdata_wide[t*MACRO_W+:MACRO_W]),
+          .rd_out (rdata_wide[t*MACRO_W+:MACRO_W])
+      );
+    end
   end else begin : g_unmapped
     $fatal(1, "tic_ram_sp has no macro tiling for DEPTH %0d and WIDTH %0d", DEPTH, WIDTH);
   end

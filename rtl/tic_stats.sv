@@ -597,12 +597,12 @@ module tic_stats
   logic          [         LANES-1:0][     S_W-1:0]                cap_data;
   logic                                                            fft_start;
   logic                                                            fft_busy;
-  logic                                                            bin_valid;
-  logic          [ EST_BIN_IDX_W-1:0]                              bin_idx;
-  est_cplx_t                                                       bin_lo;
-  est_cplx_t                                                       bin_hi;
-  logic          [     EST_EXP_W-1:0]                              bin_exp;
+  logic                                                            row_valid;
+  logic          [ EST_ROW_IDX_W-1:0]                              row_idx;
+  est_cplx_t     [        NUM_CH-1:0]                              row;
+  logic          [     EST_EXP_W-1:0]                              row_exp;
   logic                                                            xspec_wr_buf;
+  logic                                                            xspec_rd_buf;
   logic                                                            xspec_start;
   logic                                                            xspec_busy;
   logic                                                            xspec_done;
@@ -610,15 +610,17 @@ module tic_stats
   logic          [         MODES-1:0][EST_SUMS-1:0][BLK_SUM_W-1:0] xspec_sum_wide;
   logic          [     EST_EXP_W-1:0]                              xspec_exp;
   logic                                                            q_valid;
-  logic          [ EST_BIN_IDX_W-1:0]                              q_idx;
+  logic          [ EST_ROW_IDX_W-1:0]                              q_row;
+  logic          [$clog2(NUM_CH)-1:0]                              q_pos;
+  logic                                                            q_last;
   logic          [              29:0]                              q_power;
   logic          [     EST_EXP_W-1:0]                              q_exp;
   logic                                                            p_add;
   logic                                                            form;
   logic                                                            forming;
   logic                                                            r_we;
-  logic          [ EST_BIN_IDX_W-1:0]                              r_idx;
-  logic          [              15:0]                              r_data;
+  logic          [ EST_ROW_IDX_W-1:0]                              r_row;
+  logic          [        NUM_CH-1:0][        15:0]                r_data;
 
   tic_est_ctrl #(
       .NUM_CH(NUM_CH)
@@ -646,6 +648,7 @@ module tic_stats
       .i_fft_busy         (fft_busy),
       .o_xspec_wr_buf     (xspec_wr_buf),
       .o_xspec_start      (xspec_start),
+      .o_xspec_rd_buf     (xspec_rd_buf),
       .i_xspec_busy       (xspec_busy),
       .i_xspec_done       (xspec_done),
       .i_xspec_sum        (xspec_sum_wide),
@@ -664,7 +667,9 @@ module tic_stats
       .o_sat              (o_est_sat)
   );
 
-  tic_est_fft u_est_fft (
+  tic_est_fft #(
+      .NUM_CH(NUM_CH)
+  ) u_est_fft (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_cap_we   (cap_we),
@@ -672,11 +677,10 @@ module tic_stats
       .i_cap_data (cap_data),
       .i_start    (fft_start),
       .o_busy     (fft_busy),
-      .o_bin_valid(bin_valid),
-      .o_bin_idx  (bin_idx),
-      .o_bin_lo   (bin_lo),
-      .o_bin_hi   (bin_hi),
-      .o_bin_exp  (bin_exp)
+      .o_row_valid(row_valid),
+      .o_row_idx  (row_idx),
+      .o_row      (row),
+      .o_row_exp  (row_exp)
   );
 
   tic_est_xspec #(
@@ -684,19 +688,21 @@ module tic_stats
   ) u_est_xspec (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_bin_valid(bin_valid),
-      .i_bin_idx  (bin_idx),
-      .i_bin_lo   (bin_lo),
-      .i_bin_hi   (bin_hi),
-      .i_bin_exp  (bin_exp),
+      .i_row_valid(row_valid),
+      .i_row_idx  (row_idx),
+      .i_row      (row),
+      .i_row_exp  (row_exp),
       .i_wr_buf   (xspec_wr_buf),
       .i_start    (xspec_start),
+      .i_rd_buf   (xspec_rd_buf),
       .i_r_we     (r_we),
-      .i_r_idx    (r_idx),
+      .i_r_row    (r_row),
       .i_r_data   (r_data),
       .o_busy     (xspec_busy),
       .o_q_valid  (q_valid),
-      .o_q_idx    (q_idx),
+      .o_q_row    (q_row),
+      .o_q_pos    (q_pos),
+      .o_q_last   (q_last),
       .o_q        (q_power),
       .o_q_exp    (q_exp),
       .o_done     (xspec_done),
@@ -723,7 +729,9 @@ module tic_stats
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_q_valid   (q_valid),
-      .i_q_idx     (q_idx),
+      .i_q_row     (q_row),
+      .i_q_pos     (q_pos),
+      .i_q_last    (q_last),
       .i_q         (q_power),
       .i_q_exp     (q_exp),
       .i_p_add     (p_add),
@@ -731,7 +739,7 @@ module tic_stats
       .i_floor_log2(i_floor_log2),
       .o_forming   (forming),
       .o_r_we      (r_we),
-      .o_r_idx     (r_idx),
+      .o_r_row     (r_row),
       .o_r_data    (r_data)
   );
 

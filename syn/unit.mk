@@ -16,7 +16,7 @@ TIC_PARAMS_tic_stats = NUM_CH $(TIC_NUM_CH)
 TIC_PARAMS_tic_qual = NUM_CH $(TIC_NUM_CH)
 TIC_PARAMS_tic_loop = NUM_CH $(TIC_NUM_CH)
 TIC_PARAMS_tic_regs = NUM_CH $(TIC_NUM_CH) DATA_W $(TIC_DATA_W) DIFF_TAPS $(TIC_DIFF_TAPS)
-TIC_PARAMS_tic_est_fft :=
+TIC_PARAMS_tic_est_fft = NUM_CH $(TIC_NUM_CH)
 TIC_PARAMS_tic_est_weight = NUM_CH $(TIC_NUM_CH)
 export VERILOG_TOP_PARAMS = $(TIC_PARAMS_$(SYN_UNIT))
 

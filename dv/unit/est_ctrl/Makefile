@@ -6,7 +6,7 @@ CASES_PER_SET := 11
 JOBS := 2
 
 # completion instant of a block in word slots after its capture start
-COMPLETE_SLOTS ?= 4160
+COMPLETE_SLOTS ?= 2112
 
 RTL := rtl/tic_pkg.sv rtl/tic_est_ctrl_sums.sv rtl/tic_est_ctrl.sv
 VERILATOR_FLAGS := -Wno-UNUSEDPARAM

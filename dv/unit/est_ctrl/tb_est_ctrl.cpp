@@ -16,7 +16,7 @@
 #error "NUM_CH must be defined"
 #endif
 #ifndef COMPLETE_SLOTS
-#define COMPLETE_SLOTS 4160
+#define COMPLETE_SLOTS 2112
 #endif
 
 namespace {
@@ -31,7 +31,7 @@ constexpr int kSW = 13;
 constexpr int kModeW = NUM_CH == 4 ? 1 : NUM_CH == 8 ? 2 : 3;
 
 // timeline of the specification, in word slots
-constexpr int kPeriod = 2048;
+constexpr int kPeriod = 1024;
 constexpr int kCaptureCount = 512;
 constexpr int kCapWords = 32;
 constexpr int kComplete = COMPLETE_SLOTS;
@@ -43,9 +43,13 @@ constexpr int kFirstBlocks = 16;
 // window start on the statistics stream to its verdict, V less the 34 cycles from i_data
 constexpr int kVerdictDelay = 16 * NUM_CH + 2 * NUM_CH + 52 - 34;
 
-// stand-in engines
-constexpr int kFftLatency = 1200;
-constexpr int kFormLatency = 5000;
+// stand-in engines: the transform's last row 992 cycles from its start at the latest, the pass
+// and the forming at the lengths that the specification gives
+constexpr int kFftLatency = 991;
+constexpr int kPassCycles = 512 - 5 * NUM_CH + 8;
+constexpr int kFormSlots =
+    6 + (256 - 5 * NUM_CH / 2) + (256 / NUM_CH - 2) * (1 + 17 * NUM_CH / 4);
+constexpr int kFormLatency = kFormSlots - 2;
 
 // drop reasons, in the order the specification lists them
 enum Reason { kGated, kBlind, kGap, kRestart, kEpoch, kReasons };
@@ -86,8 +90,8 @@ struct Config {
   std::vector<int> est_log2 = {2};
   int cold_log2 = 1;
   bool big = false;
-  int pass_min = 1000;
-  int pass_max = 2040;
+  int pass_min = kPassCycles;
+  int pass_max = kPassCycles;
   long cycles = 400000;
 };
 
@@ -138,6 +142,7 @@ class Reference {
   bool fft_start = false;
   bool xspec_start = false;
   bool wr_buf = false;
+  bool rd_buf = false;
   bool p_add = false;
   bool form = false;
   uint64_t rd_data = 0;
@@ -153,6 +158,8 @@ class Reference {
   long off_grid_captures = 0;
   uint32_t first_count_max = 0;
   long paused_starts = 0;
+  long period_starts = 0;
+  long paused_captures = 0;
   long loop_epochs = 0;
   long first_epoch_end = -1;
   long sat_blocks = 0;
@@ -231,8 +238,10 @@ class Reference {
     const int pass_ent = (period - 1) & 3;
     const bool pass_start = period_start && blocks_[pass_ent].valid && !paused;
     if (period_start && blocks_[pass_ent].valid && paused) ++paused_starts;
-    xspec_start = pass_start;
-    if (live) wr_buf = (period & 1) != 0;
+    // the pass starts two slots after its decision, on the buffer of the block's period
+    xspec_start = pass_go_;
+    if (pass_go_) rd_buf = (pass_ent_ & 1) != 0;
+    pass_go_ = pass_start;
     if (pass_start) {
       const Block& b = blocks_[pass_ent];
       pass_run_ = true;
@@ -271,6 +280,10 @@ class Reference {
       qual_ended_ = true;
     }
 
+    if (period_start) {
+      ++period_starts;
+      if (paused) ++paused_captures;
+    }
     if (cap_start) {
       blocks_[period] = Block();
       blocks_[period].valid = true;
@@ -321,6 +334,7 @@ class Reference {
 
     // capture outputs
     fft_start = live && cap_on_ && count == kCapWords;
+    if (fft_start) wr_buf = (period & 1) != 0;
     cap_we = live && cap_now;
     cap_addr = count % kCapWords;
     std::copy(in.s, in.s + kLanes, cap_data);
@@ -358,6 +372,7 @@ class Reference {
   bool qual_ended_ = false;
   int qual_ent_ = 0;
   bool pass_run_ = false;
+  bool pass_go_ = false;
   int pass_ent_ = 0;
   bool form_pending_ = false;
   bool verdict_due_ = false;
@@ -581,6 +596,13 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
     if (r.xspec_start && static_cast<bool>(dut_->o_xspec_wr_buf) != r.wr_buf) {
       error("o_xspec_wr_buf %d at the pass start, expected %d", dut_->o_xspec_wr_buf, r.wr_buf);
     }
+    if (r.xspec_start && static_cast<bool>(dut_->o_xspec_rd_buf) != r.rd_buf) {
+      error("o_xspec_rd_buf %d at the pass start, expected %d", dut_->o_xspec_rd_buf, r.rd_buf);
+    }
+    if (r.fft_start && static_cast<bool>(dut_->o_xspec_wr_buf) != r.wr_buf) {
+      error("o_xspec_wr_buf %d at the transform start, expected %d", dut_->o_xspec_wr_buf,
+            r.wr_buf);
+    }
     if (c >= xspec_from_ && c <= xspec_until_ &&
         static_cast<bool>(dut_->o_p_add) != r.p_add) {
       error("o_p_add %d in the pass, expected %d", dut_->o_p_add, r.p_add);
@@ -673,6 +695,9 @@ int main(int argc, char** argv) {
       t.need(r.first_count_max > 16, "blocks added to P after the 16th are counted");
       t.need(r.drops == r.reasons[kGap] + r.reasons[kEpoch], "only gap and epoch drops");
       t.need(r.folded_total > 0, "blocks are folded");
+      t.need(r.captures + r.paused_captures == r.period_starts,
+             "a capture at every slot count 512 outside the pause");
+      t.need(r.paused_captures < r.period_starts / 4, "captures at one block per 1,024 slots");
       return true;
     });
   });
@@ -790,7 +815,8 @@ int main(int argc, char** argv) {
     cfg.cold_flip = 0.2;
     cfg.est_log2 = {0, 1, 2, 3};
     cfg.verdict_extra = 600;
-    cfg.pass_min = 900;
+    cfg.pass_min = kPassCycles;
+    cfg.pass_max = 1000;
     cfg.cycles = 800000;
     return b.run_case("mixed", cfg, [](Bench& t, const Reference& r) {
       for (int reason = 0; reason < kReasons; ++reason) {

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vtic_est_weight.h"
+#include "port_bits.h"
 #include "tic_model_spectral.h"
 #include "unit_bench.h"
 #include "verilated.h"
@@ -25,8 +26,23 @@ namespace sp = tic::spectral;
 constexpr int kBins = 256;
 constexpr int kExpMax = 18;
 constexpr int kFloorMax = 31;
-constexpr int kFormCyclesMax = 6000;
 constexpr int kClearCycles = 300;
+constexpr int kFormCyclesMax = 6000;
+
+// rows of the pass and the forming length of the specification
+constexpr int kSpacing = 512 / NUM_CH;
+constexpr int kRows = kSpacing / 2 + 1;
+constexpr int kFirstRow = sp::kMask + 1;
+constexpr int kUnmasked = 256 - 5 * NUM_CH / 2;
+constexpr int kFormSlots = 6 + kUnmasked + (kSpacing / 2 - sp::kMask) * (1 + 17 * NUM_CH / 4);
+
+int row_bin(int row, int j) { return row + kSpacing * j; }
+
+// the bin below 256 that element j of a row stands for
+int low_bin(int row, int j) {
+  const int b = row_bin(row, j);
+  return b < 256 ? b : 512 - b;
+}
 
 // largest |Y| component that keeps q below 2^30
 constexpr int kYMax = 23170;
@@ -59,9 +75,7 @@ class Bench : public UnitBench<Vtic_est_weight> {
 
   bool end() {
     if (forms_ == 0) error("case formed no weights");
-    const bool ok = errors_ == 0;
-    std::printf("%s %s\n", ok ? "PASS" : "FAIL", case_name().c_str());
-    return ok;
+    return UnitBench::end();
   }
 
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
@@ -79,32 +93,47 @@ class Bench : public UnitBench<Vtic_est_weight> {
     return pass;
   }
 
-  // q of bins 1 .. 255 in random order, one or more idle cycles apart
-  // a tail of -1 leaves the cycle after the last q to the caller
-  void run_pass(const Pass& pass, int tail_idle) {
-    std::vector<int> order(kBins - 1);
-    std::iota(order.begin(), order.end(), 1);
-    std::shuffle(order.begin(), order.end(), rng_);
-    for (int f : order) {
-      const bool last = f == order.back();
-      dut_->i_q_valid = 1;
-      dut_->i_q_idx = f;
-      dut_->i_q = sp::power(pass.y, f);
-      dut_->i_q_exp = pass.y.exp;
-      dut_->i_p_add = pass.add[f];
-      clock();
-      idle_inputs();
-      const int gap = (last && tail_idle < 0) ? 0 : chance(50) ? 1 : uniform(2, 5);
-      for (int i = 0; i < gap; ++i) clock();
+  // q of the unmasked bins in the row order of the pass: per row the elements of class c,
+  // then those of class L - c, with idle cycles inside a row and two or more between rows;
+  // exact gives the pass's own timing, and a tail of -1 leaves the cycle after the last q to
+  // the caller
+  void run_pass(const Pass& pass, int tail_idle, bool exact) {
+    const bool add = pass.add[1];
+    for (int row = kFirstRow; row < kRows; ++row) {
+      std::vector<int> elements;
+      for (int j = 0; j < NUM_CH / 2; ++j) elements.push_back(j);
+      if (row != kRows - 1) {
+        for (int j = NUM_CH - 1; j >= NUM_CH / 2; --j) elements.push_back(j);
+      }
+      for (size_t i = 0; i < elements.size(); ++i) {
+        const int j = elements[i];
+        const int f = low_bin(row, j);
+        const bool last = i + 1 == elements.size();
+        dut_->i_q_valid = 1;
+        dut_->i_q_row = row;
+        dut_->i_q_pos = j;
+        dut_->i_q_last = last;
+        dut_->i_q = sp::power(pass.y, f);
+        dut_->i_q_exp = pass.y.exp;
+        dut_->i_p_add = add;
+        clock();
+        idle_inputs();
+        int gap = 0;
+        if (exact) {
+          gap = (i + 1 == NUM_CH / 2 || last) ? NUM_CH / 2 : 0;
+        } else if (last) {
+          gap = uniform(2, 6);
+        } else {
+          gap = chance(60) ? 0 : uniform(1, 4);
+        }
+        if (last && row == kRows - 1) gap = 0;
+        for (int k = 0; k < gap; ++k) clock();
+      }
     }
     for (int i = 0; i < tail_idle; ++i) clock();
 
-    // bins left out of the block add nothing
-    sp::Spectrum taken = pass.y;
-    for (int f = 1; f < kBins; ++f) {
-      if (!pass.add[f]) taken.re[f] = taken.im[f] = 0;
-    }
-    sp::power_add(p_, taken);
+    // a block that does not add leaves P alone
+    if (add) sp::power_add(p_, pass.y);
   }
 
   // forms the weights and checks every write against the model
@@ -121,25 +150,39 @@ class Bench : public UnitBench<Vtic_est_weight> {
     idle_inputs();
     dut_->i_floor_log2 = uniform(0, kFloorMax);
 
-    int writes[kBins] = {};
+    int writes[kRows] = {};
     int cycles = 0;
     while (dut_->o_forming && cycles <= kFormCyclesMax) {
       if (dut_->o_r_we) {
-        const int f = dut_->o_r_idx;
-        ++writes[f];
-        if (dut_->o_r_data != expect[f]) {
-          error("form %d r[%d] = %u, model %u (floor_log2 %d)", forms_, f, dut_->o_r_data,
-                expect[f], floor_log2);
+        const int row = dut_->o_r_row;
+        if (row >= kRows) {
+          error("weight row %d written", row);
+        } else {
+          ++writes[row];
+          for (int j = 0; j < NUM_CH; ++j) {
+            const int f = low_bin(row, j);
+            const uint16_t want = f == 256 ? 0 : expect[f];
+            const uint16_t got = static_cast<uint16_t>(get_bits(dut_->o_r_data, 16 * j, 16));
+            ++checks_;
+            if (got != want) {
+              error("form %d row %d element %d (r[%d]) = %u, model %u (floor_log2 %d)", forms_,
+                    row, j, f, got, want, floor_log2);
+            }
+          }
         }
       }
       clock();
       ++cycles;
     }
+    ++checks_;
     if (cycles == 0) error("o_forming not high in the cycle after i_form");
-    if (cycles > kFormCyclesMax) error("forming took more than %d cycles", kFormCyclesMax);
-    if (writes[0] != 0) error("r[0] written");
-    for (int f = 1; f < kBins; ++f) {
-      if (writes[f] != 1) error("form %d wrote r[%d] %d times", forms_, f, writes[f]);
+    if (cycles + 2 != kFormSlots) {
+      error("forming took %d cycles from i_form, T_form %d gives %d", cycles, kFormSlots,
+            kFormSlots - 2);
+    }
+    for (int row = 0; row < kRows; ++row) {
+      ++checks_;
+      if (writes[row] != 1) error("form %d wrote row %d %d times", forms_, row, writes[row]);
     }
     longest_ = std::max(longest_, cycles);
   }
@@ -154,7 +197,9 @@ class Bench : public UnitBench<Vtic_est_weight> {
  private:
   void idle_inputs() {
     dut_->i_q_valid = 0;
-    dut_->i_q_idx = 0;
+    dut_->i_q_row = 0;
+    dut_->i_q_pos = 0;
+    dut_->i_q_last = 0;
     dut_->i_q = 0;
     dut_->i_q_exp = 0;
     dut_->i_p_add = 0;
@@ -201,8 +246,9 @@ bool random_small(Bench& tb) {
     const int passes = tb.uniform(1, 4);
     for (int i = 0; i < passes; ++i) {
       Pass pass = tb.random_pass(tb.uniform(0, 4), tb.uniform(256, kYMax));
-      for (int f = 1; f < kBins; ++f) pass.add[f] = tb.chance(70);
-      tb.run_pass(pass, tb.uniform(0, 40));
+      const bool add = tb.chance(70);
+      for (int f = 1; f < kBins; ++f) pass.add[f] = add;
+      tb.run_pass(pass, tb.uniform(0, 40), tb.chance(50));
     }
     tb.form(tb.uniform(0, 2));
   }
@@ -218,7 +264,7 @@ bool random_wide(Bench& tb) {
       Pass pass = tb.random_pass(tb.uniform(0, kExpMax), tb.uniform(1, kYMax));
       const bool add = tb.chance(75);
       for (int f = 1; f < kBins; ++f) pass.add[f] = add;
-      tb.run_pass(pass, tb.uniform(1, 40));
+      tb.run_pass(pass, tb.uniform(1, 40), tb.chance(50));
     }
     tb.form(tb.uniform(0, kFloorMax));
   }
@@ -237,7 +283,7 @@ bool saturation(Bench& tb) {
       pass.y.re[f] = tb.chance(50) ? kYMax : -kYMax;
       pass.y.im[f] = tb.uniform(-kYMax, kYMax);
     }
-    tb.run_pass(pass, 10);
+    tb.run_pass(pass, 10, false);
   }
   int saturated = 0;
   for (int f = 1; f < kBins; ++f) {
@@ -257,7 +303,7 @@ bool one_hot(Bench& tb) {
       Pass pass = tb.random_pass(tb.uniform(0, kExpMax), 0);
       pass.y.re[hot] = tb.uniform(-kYMax, kYMax);
       pass.y.im[hot] = tb.uniform(-kYMax, kYMax);
-      tb.run_pass(pass, 5);
+      tb.run_pass(pass, 5, true);
     }
     tb.form(tb.uniform(0, 12));
   }
@@ -271,7 +317,7 @@ bool forms_in_row(Bench& tb) {
     const int passes = tb.uniform(0, 2);
     for (int i = 0; i < passes; ++i) {
       Pass pass = tb.random_pass(tb.uniform(0, 10), tb.uniform(1, kYMax));
-      tb.run_pass(pass, i + 1 == passes ? tb.uniform(-1, 2) : 3);
+      tb.run_pass(pass, i + 1 == passes ? tb.uniform(0, 2) : 3, tb.chance(50));
     }
     tb.form(tb.uniform(0, 6));
     if (tb.chance(50)) tb.idle(tb.uniform(1, 20));
@@ -323,7 +369,7 @@ bool exact_quotient(Bench& tb) {
     while (!two_squares(rest, &a, &b)) ++rest;
     pass.y.re[ballast] = a;
     pass.y.im[ballast] = b;
-    tb.run_pass(pass, 3);
+    tb.run_pass(pass, 3, false);
     if (tb.p(equal[0]) != static_cast<uint64_t>(level)) tb.error("stimulus missed P = F");
     tb.form(0);
   }
@@ -334,9 +380,10 @@ bool exact_quotient(Bench& tb) {
 bool forming_time(Bench& tb) {
   tb.begin("forming_time");
   Pass pass = tb.random_pass(kExpMax, kYMax);
-  tb.run_pass(pass, 2);
+  tb.run_pass(pass, 2, true);
   tb.form(kFloorMax);
-  std::printf("  %s forming took at most %d cycles\n", Bench::config_name().c_str(), tb.longest());
+  std::printf("  NUM_CH %d forming %d cycles from i_form, T_form %d slots\n", NUM_CH, tb.longest(),
+              kFormSlots);
   return tb.end();
 }
 

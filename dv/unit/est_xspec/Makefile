@@ -5,7 +5,7 @@ SETS := 8 4 16
 CASES_PER_SET := 9
 JOBS := 2
 
-RTL := rtl/tic_pkg.sv rtl/tic_est_xspec_lane.sv rtl/tic_est_xspec.sv
+RTL := rtl/tic_pkg.sv rtl/tic_ram_sp.sv rtl/tic_est_xspec_lane.sv rtl/tic_est_xspec.sv
 VERILATOR_FLAGS := -Wno-UNUSEDPARAM
 PARAM_FLAGS = -GNUM_CH=$*
 BENCH_FLAGS = -I$(ROOT)/dv/model -I$(ROOT)/dv/unit -DNUM_CH=$*

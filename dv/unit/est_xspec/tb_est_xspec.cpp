@@ -23,10 +23,16 @@ namespace {
 namespace sp = tic::spectral;
 
 constexpr int kModes = NUM_CH / 2;
+constexpr int kSpacing = 512 / NUM_CH;
+constexpr int kRows = kSpacing / 2 + 1;
 constexpr int kYmax = 19778;
 constexpr int kExpMax = 18;
-constexpr int kPassBudget = 2040;
+// architecture budget of a pass, and the length that the specification gives
+constexpr int kPassBudget = 900;
+constexpr int kPassBins = 512 - 5 * NUM_CH;
+constexpr int kPassCycles = kPassBins + 8;
 constexpr int kPassTimeout = 4000;
+constexpr int kPeriod = 1024;
 
 // fields of est_blk_sums_t from the lsb up
 constexpr int kFields = 7;
@@ -43,16 +49,36 @@ uint32_t pack(int32_t re, int32_t im) {
   return (static_cast<uint32_t>(re) & 0xFFFFu) | ((static_cast<uint32_t>(im) & 0xFFFFu) << 16);
 }
 
-struct BinWrite {
-  int idx;
-  uint32_t lo;
-  uint32_t hi;
+// element j of row c is bin c + L j, a bin above 256 as the conjugate of its mirror
+int row_bin(int row, int j) { return row + kSpacing * j; }
+
+uint32_t bin_word(const sp::Spectrum& y, int b) {
+  if (b <= 256) return pack(y.re[b], y.im[b]);
+  return pack(y.re[512 - b], -y.im[512 - b]);
+}
+
+uint16_t weight_at(const uint16_t r[256], int b) {
+  if (b > 256) b = 512 - b;
+  return b == 256 ? 0 : r[b];
+}
+
+// bin below 256 of element j of row c, the one whose q leaves the pass
+int q_bin(int row, int j) {
+  const int b = row_bin(row, j);
+  return b < 256 ? b : 512 - b;
+}
+
+struct RowWrite {
+  int row;
+  uint32_t word[NUM_CH];
   int exp;
   int buffer;
 };
 
 struct QOut {
-  int idx;
+  int row;
+  int pos;
+  bool last;
   uint32_t q;
   int exp;
   long cycle;
@@ -66,17 +92,17 @@ class Bench : public UnitBench<Vtic_est_xspec> {
     open_case(name);
     writes_.clear();
     write_gap_ = 0;
+    max_gap_ = 0;
     dut_->i_rst_n = 0;
     idle_inputs();
     for (int i = 0; i < 4; ++i) clock();
     dut_->i_rst_n = 1;
-    clock();
-  }
-
-  bool end() {
-    const bool ok = errors_ == 0;
-    std::printf("%s %s\n", ok ? "PASS" : "FAIL", case_name().c_str());
-    return ok;
+    // the weights are cleared row by row after reset
+    int guard = 0;
+    do {
+      clock();
+    } while (dut_->o_busy && ++guard < 1000);
+    if (dut_->o_busy) error("busy %d cycles after reset", guard);
   }
 
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
@@ -147,23 +173,16 @@ class Bench : public UnitBench<Vtic_est_xspec> {
     sp::form_weights(p, NUM_CH, uniform(0, 14), r);
   }
 
-  // bins and weights in through the ports
+  // rows and weight rows in through the ports
 
   void queue_spectrum(int buffer, const sp::Spectrum& y, bool shuffle) {
-    std::vector<int> order(129);
-    for (int q = 0; q <= 128; ++q) order[q] = q;
+    std::vector<int> order(kRows);
+    for (int c = 0; c < kRows; ++c) order[c] = c;
     if (shuffle) std::shuffle(order.begin(), order.end(), rng_);
-    for (int q : order) {
-      BinWrite w;
-      w.idx = q;
-      w.lo = pack(y.re[q], y.im[q]);
-      if (q == 0) {
-        w.hi = pack(y.re[256], y.im[256]);
-      } else if (q == 128) {
-        w.hi = static_cast<uint32_t>(rng_());
-      } else {
-        w.hi = pack(y.re[256 - q], y.im[256 - q]);
-      }
+    for (int c : order) {
+      RowWrite w;
+      w.row = c;
+      for (int j = 0; j < NUM_CH; ++j) w.word[j] = bin_word(y, row_bin(c, j));
       w.exp = y.exp;
       w.buffer = buffer;
       writes_.push_back(w);
@@ -175,29 +194,29 @@ class Bench : public UnitBench<Vtic_est_xspec> {
     queue_spectrum(buffer, y, shuffle);
     int guard = 0;
     while (!writes_.empty() && ++guard < 10000) step();
-    if (!writes_.empty()) error("bin writes did not drain");
+    if (!writes_.empty()) error("row writes did not drain");
   }
 
-  void write_weights(const uint16_t r[256], int count) {
-    std::vector<int> order(255);
-    for (int f = 1; f < 256; ++f) order[f - 1] = f;
+  void write_weights(const uint16_t r[256]) {
+    std::vector<int> order(kRows);
+    for (int c = 0; c < kRows; ++c) order[c] = c;
     std::shuffle(order.begin(), order.end(), rng_);
-    for (int i = 0; i < count; ++i) {
+    for (int c : order) {
       dut_->i_r_we = 1;
-      dut_->i_r_idx = order[i];
-      dut_->i_r_data = r[order[i]];
+      dut_->i_r_row = c;
+      for (int j = 0; j < NUM_CH; ++j) put_bits(dut_->i_r_data, 16 * j, 16, weight_at(r, row_bin(c, j)));
       step();
       if (uniform(0, 3) == 0) step();
     }
   }
 
-  // one pass over the buffer that is not written, bins of the other buffer queued meanwhile
+  // one pass over a buffer; rows of the other buffer may be queued meanwhile
   void pass(int buffer, const sp::Spectrum& y, const uint16_t r[256], bool back_to_back) {
     if (dut_->o_busy) error("pass requested while busy");
     q_out_.clear();
     done_count_ = 0;
     dut_->i_start = 1;
-    dut_->i_wr_buf = buffer ^ 1;
+    dut_->i_rd_buf = buffer;
     const long start = cycle_;
     step();
     long done_at = -1;
@@ -215,11 +234,14 @@ class Bench : public UnitBench<Vtic_est_xspec> {
     }
     const long length = done_at - start;
     if (length > max_length_) max_length_ = length;
+    ++checks_;
     if (length > kPassBudget) error("pass took %ld cycles, budget %d", length, kPassBudget);
+    if (length != kPassCycles) error("pass took %ld cycles, specified %d", length, kPassCycles);
     if (dut_->o_busy) error("o_busy high with o_done");
 
     check_sums(y, r);
     check_q(y);
+    ++checks_;
     if (dut_->o_exp != static_cast<uint32_t>(y.exp)) {
       error("o_exp %u, expected %d", dut_->o_exp, y.exp);
     }
@@ -230,12 +252,15 @@ class Bench : public UnitBench<Vtic_est_xspec> {
       for (int i = 0; i < hold; ++i) step();
       check_sums(y, r);
     }
+    ++checks_;
     if (done_count_ != 1) error("o_done %d times in one pass", done_count_);
   }
 
   long max_length() const { return max_length_; }
   bool writes_pending() const { return !writes_.empty(); }
   void set_max_gap(int gap) { max_gap_ = gap; }
+  void hold_writes(int cycles) { write_gap_ = cycles; }
+  long cycle() const { return cycle_; }
 
   void step() {
     drive_write();
@@ -250,21 +275,19 @@ class Bench : public UnitBench<Vtic_est_xspec> {
 
  private:
   void idle_inputs() {
-    dut_->i_bin_valid = 0;
-    dut_->i_bin_idx = 0;
-    dut_->i_bin_lo = 0;
-    dut_->i_bin_hi = 0;
-    dut_->i_bin_exp = 0;
+    dut_->i_row_valid = 0;
+    dut_->i_row_idx = 0;
+    dut_->i_row_exp = 0;
     dut_->i_wr_buf = 0;
+    dut_->i_rd_buf = 0;
     idle_strobes();
   }
 
   void idle_strobes() {
     dut_->i_start = 0;
     dut_->i_r_we = 0;
-    dut_->i_r_idx = 0;
-    dut_->i_r_data = 0;
-    dut_->i_bin_valid = 0;
+    dut_->i_r_row = 0;
+    dut_->i_row_valid = 0;
   }
 
   void drive_write() {
@@ -273,14 +296,12 @@ class Bench : public UnitBench<Vtic_est_xspec> {
       --write_gap_;
       return;
     }
-    const BinWrite w = writes_.front();
-    if (dut_->i_start && w.buffer != (dut_->i_wr_buf & 1)) return;
+    const RowWrite w = writes_.front();
     writes_.pop_front();
-    dut_->i_bin_valid = 1;
-    dut_->i_bin_idx = w.idx;
-    dut_->i_bin_lo = w.lo;
-    dut_->i_bin_hi = w.hi;
-    dut_->i_bin_exp = w.exp;
+    dut_->i_row_valid = 1;
+    dut_->i_row_idx = w.row;
+    for (int j = 0; j < NUM_CH; ++j) put_bits(dut_->i_row, 32 * j, 32, w.word[j]);
+    dut_->i_row_exp = w.exp;
     dut_->i_wr_buf = w.buffer;
     write_gap_ = max_gap_ > 0 ? uniform(0, max_gap_) : 0;
   }
@@ -295,8 +316,8 @@ class Bench : public UnitBench<Vtic_est_xspec> {
 
   void sample() {
     if (dut_->o_q_valid) {
-      q_out_.push_back({static_cast<int>(dut_->o_q_idx), dut_->o_q,
-                        static_cast<int>(dut_->o_q_exp), cycle_});
+      q_out_.push_back({static_cast<int>(dut_->o_q_row), static_cast<int>(dut_->o_q_pos),
+                        dut_->o_q_last != 0, dut_->o_q, static_cast<int>(dut_->o_q_exp), cycle_});
     }
     if (dut_->o_done) ++done_count_;
   }
@@ -308,6 +329,7 @@ class Bench : public UnitBench<Vtic_est_xspec> {
       for (int f = 0; f < kFields; ++f) {
         const int64_t got = sign_extend(get_bits(dut_->o_sum, lsb, kFieldW[f]), kFieldW[f]);
         const int64_t exp = field_of(want[m], f);
+        ++checks_;
         if (got != exp) {
           error("mode %d %s %ld, model %ld", m + 1, kFieldName[f], static_cast<long>(got),
                 static_cast<long>(exp));
@@ -317,27 +339,45 @@ class Bench : public UnitBench<Vtic_est_xspec> {
     }
   }
 
+  // every unmasked bin of 1 .. 255 once, rows in order and not interleaved, the last q of a
+  // row flagged, and two cycles or more between a row's last q and the next row's first
   void check_q(const sp::Spectrum& y) {
     std::vector<int> seen(256, 0);
-    long last = -2;
+    int row = -1;
+    bool row_closed = true;
+    long last_cycle = -10;
     for (const QOut& q : q_out_) {
-      // the weight unit reads, adds and writes P once per q
-      if (q.cycle - last < 2) error("q[%d] one cycle after the previous q", q.idx);
-      last = q.cycle;
-      if (q.idx < 1 || q.idx > 255) {
-        error("q index %d", q.idx);
+      ++checks_;
+      if (q.row != row) {
+        if (!row_closed) error("row %d left before its last q", row);
+        if (q.row < row) error("row %d after row %d", q.row, row);
+        if (q.cycle - last_cycle < 3) error("row %d starts %ld cycles after the last q", q.row, q.cycle - last_cycle);
+        row = q.row;
+      }
+      row_closed = q.last;
+      last_cycle = q.cycle;
+      if (q.row >= kRows || q.pos >= NUM_CH) {
+        error("q row %d element %d", q.row, q.pos);
         continue;
       }
-      ++seen[q.idx];
-      if (q.q != sp::power(y, q.idx)) error("q[%d] %u, model %u", q.idx, q.q, sp::power(y, q.idx));
-      if (q.exp != y.exp) error("q[%d] exponent %d, expected %d", q.idx, q.exp, y.exp);
+      const int f = q_bin(q.row, q.pos);
+      if (f < 1 || f > 255 || sp::masked(f, NUM_CH)) {
+        error("q of bin %d (row %d element %d)", f, q.row, q.pos);
+        continue;
+      }
+      ++seen[f];
+      if (q.q != sp::power(y, f)) error("q[%d] %u, model %u", f, q.q, sp::power(y, f));
+      if (q.exp != y.exp) error("q[%d] exponent %d, expected %d", f, q.exp, y.exp);
     }
+    if (!row_closed) error("last row without its last q");
     for (int f = 1; f < 256; ++f) {
-      if (seen[f] != 1) error("q[%d] out %d times", f, seen[f]);
+      const int want = sp::masked(f, NUM_CH) ? 0 : 1;
+      ++checks_;
+      if (seen[f] != want) error("q[%d] out %d times, expected %d", f, seen[f], want);
     }
   }
 
-  std::deque<BinWrite> writes_;
+  std::deque<RowWrite> writes_;
   std::vector<QOut> q_out_;
   int write_gap_ = 0;
   int max_gap_ = 0;
@@ -351,7 +391,7 @@ bool random_spectrum(Bench& tb) {
   tb.begin("random_spectrum");
   uint16_t r[256];
   tb.random_weights(r);
-  tb.write_weights(r, 255);
+  tb.write_weights(r);
   const sp::Spectrum y = tb.random_spectrum(kYmax);
   tb.write_spectrum(0, y, false, 0);
   tb.pass(0, y, r, false);
@@ -363,7 +403,7 @@ bool extreme_spectrum(Bench& tb) {
   tb.begin("extreme_spectrum");
   uint16_t r[256];
   std::fill(r, r + 256, uint16_t{65535});
-  tb.write_weights(r, 255);
+  tb.write_weights(r);
   for (int i = 0; i < 3; ++i) {
     const sp::Spectrum y = tb.extreme_spectrum();
     tb.write_spectrum(i & 1, y, true, 0);
@@ -385,13 +425,13 @@ bool weight_edges(Bench& tb) {
   uint16_t r[256];
   for (int i = 0; i < 3; ++i) {
     tb.edge_weights(r);
-    tb.write_weights(r, 255);
+    tb.write_weights(r);
     const sp::Spectrum y = tb.random_spectrum(kYmax);
     tb.write_spectrum(0, y, true, 1);
     tb.pass(0, y, r, false);
   }
   std::fill(r, r + 256, uint16_t{0});
-  tb.write_weights(r, 255);
+  tb.write_weights(r);
   const sp::Spectrum y = tb.random_spectrum(kYmax);
   tb.write_spectrum(1, y, true, 1);
   tb.pass(1, y, r, false);
@@ -404,7 +444,7 @@ bool formed_weights(Bench& tb) {
   uint16_t r[256];
   for (int i = 0; i < 3; ++i) {
     tb.formed_weights(r);
-    tb.write_weights(r, 255);
+    tb.write_weights(r);
     const sp::Spectrum y = tb.signal_spectrum(tb.uniform(1, 1500), tb.uniform(0, 3));
     tb.write_spectrum(i & 1, y, true, 0);
     tb.pass(i & 1, y, r, false);
@@ -417,7 +457,7 @@ bool sparse_spectrum(Bench& tb) {
   tb.begin("sparse_spectrum");
   uint16_t r[256];
   tb.random_weights(r);
-  tb.write_weights(r, 255);
+  tb.write_weights(r);
   for (int i = 0; i < 4; ++i) {
     sp::Spectrum y{};
     for (int t = 0; t < 1 + i; ++t) {
@@ -437,7 +477,7 @@ bool bin_order(Bench& tb) {
   tb.begin("bin_order");
   uint16_t r[256];
   tb.random_weights(r);
-  tb.write_weights(r, 255);
+  tb.write_weights(r);
   for (int i = 0; i < 3; ++i) {
     const sp::Spectrum y = tb.random_spectrum(i == 0 ? 3 : i == 1 ? 200 : kYmax);
     tb.write_spectrum(1, y, true, 5);
@@ -456,31 +496,36 @@ bool reset_weights(Bench& tb) {
   return tb.end();
 }
 
-// passes back to back while the next block is written to the other buffer
+// a pass every 1,024 cycles while the rows of the next block reach the other buffer in the
+// transform's slots, the last of them two cycles before the next pass starts
 bool back_to_back(Bench& tb) {
   tb.begin("back_to_back");
   uint16_t r[256];
   tb.formed_weights(r);
-  tb.write_weights(r, 255);
+  tb.write_weights(r);
+  constexpr int kBlocks = 8;
   std::vector<sp::Spectrum> blocks;
-  for (int i = 0; i < 8; ++i) {
+  for (int i = 0; i < kBlocks; ++i) {
     blocks.push_back(i % 3 == 0 ? tb.signal_spectrum(tb.uniform(1, 1500), tb.uniform(0, 2))
                                 : tb.random_spectrum(tb.uniform(1, kYmax)));
   }
   tb.write_spectrum(0, blocks[0], true, 0);
-  for (int i = 0; i < 8; ++i) {
+  for (int i = 0; i < kBlocks; ++i) {
     const int buffer = i & 1;
-    if (i + 1 < 8) {
-      tb.set_max_gap(tb.uniform(0, 12));
+    const long start = tb.cycle();
+    if (i + 1 < kBlocks) {
+      // rows from 31 cycles into the period, spread up to its end
+      tb.hold_writes(31);
+      tb.set_max_gap(i == 0 ? 0 : (kPeriod - 40) / kRows - 1);
       tb.queue_spectrum(buffer ^ 1, blocks[i + 1], true);
     }
     tb.pass(buffer, blocks[i], r, true);
     int guard = 0;
     while (tb.writes_pending() && ++guard < 4000) tb.step();
-    if (i == 3) {
-      tb.random_weights(r);
-      tb.write_weights(r, 255);
+    if (tb.cycle() - start > kPeriod - 2) {
+      tb.error("block %d took %ld cycles, more than the period", i, tb.cycle() - start);
     }
+    while (tb.cycle() - start < kPeriod) tb.step();
   }
   return tb.end();
 }
@@ -490,7 +535,7 @@ bool repeat_pass(Bench& tb) {
   tb.begin("repeat_pass");
   uint16_t r[256];
   tb.random_weights(r);
-  tb.write_weights(r, 255);
+  tb.write_weights(r);
   const sp::Spectrum y = tb.random_spectrum(kYmax);
   const sp::Spectrum other = tb.random_spectrum(kYmax);
   tb.write_spectrum(0, y, true, 0);
@@ -499,12 +544,13 @@ bool repeat_pass(Bench& tb) {
   uint16_t fresh[256];
   tb.edge_weights(fresh);
   for (int f = 1; f < 256; ++f) fresh[f] = tb.uniform(0, 1) ? fresh[f] : r[f];
-  tb.write_weights(fresh, 255);
+  tb.write_weights(fresh);
   tb.pass(0, y, fresh, false);
   tb.pass(1, other, fresh, false);
   tb.run(tb.uniform(0, 3));
   tb.pass(1, other, fresh, false);
-  std::printf("  longest pass %ld cycles from i_start to o_done\n", tb.max_length());
+  std::printf("  NUM_CH %d pass %ld cycles from i_start to o_done, budget %d\n", NUM_CH,
+              tb.max_length(), kPassBudget);
   return tb.end();
 }
 
