@@ -392,10 +392,67 @@ timeline, and its figures are in :doc:`estimator`.
        each row is read once, and the pass takes one bin per cycle with its
        ``M/2`` pairs, skipping the masked classes. The pass takes
        ``512 - 5 M + 8`` cycles (500, 480 and 440), against a budget of 900.
-       The buffers, the weights and ``P`` are in RAM macros.
+       The buffers, the weights and ``P`` are in RAM macros. The line-pair
+       products of the joint solve are not built yet, and the pass leaves
+       about 400 cycles for them.
      - ``make -C dv/unit/est_xspec test`` (cycle count of every pass against
        900 and back-to-back passes every 1,024 cycles), assertions in
        ``tic_est_ctrl`` that no capture or pass meets a busy engine
+
+Joint solve
+-----------
+
+These findings concern the joint minimum-norm solve of coupled modes
+(:doc:`estimator`, Coupled modes). Its double-precision model is built and run
+by ``make -C dv/study joint``, and its RTL and bit-exact model are not built
+yet, so every row below is covered by the model only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 9 27 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-24 cross blocks weighted and counted unlike the diagonal
+     - fs/32 at NUM_CH 16: weight forming rewrites ``r`` around spur bin 48
+       while the run still weights the pair sums, so a cross entry is about 90
+       times its consistent value, and pair sums kept per epoch count blocks
+       of ineligible windows that U, V and S leave out.
+     - serious
+     - The line set and the ``r`` of its spur bins are frozen together in a
+       double-buffered context, and the pair sums follow the window fold,
+       eligibility and restart rules of U, V and S.
+     - ``make -C dv/study joint JOINT=shared SEEDS=6`` (no negative pivot of
+       the unregularised matrix in any solve). The cold start with a silence
+       burst on the RTL is not run.
+   * - DR-25 joint run against the epoch-end budget at NUM_CH 16
+     - LDL^T of 30 unknowns, two triangular solves, cross blocks and the rest
+       of the run take 8,000 to 12,000 cycles on one multiplier against 3,840.
+     - serious
+     - A pipelined array of four multipliers with table-seeded reciprocals.
+       With ``N_LINE`` 2 and every relation present the run takes 327, 888
+       and 2,857 cycles at NUM_CH 4, 8 and 16. ``N_LINE`` 3 misses at
+       NUM_CH 16 and ``N_LINE`` 4 at 8 and 16.
+     - ``make -C dv/study joint JOINT=cost`` (operation count)
+   * - DR-26 ridge against the pivot hold
+     - A pivot hold above the ridge's floor holds every mode at exact fs/16
+       at NUM_CH 8, so gain and skew never move on a use case 2 input.
+     - serious
+     - The normalised-determinant hold applies only to modes that no relation
+       touches, and the ridge gives the minimum-norm step of a coupled mode.
+     - ``make -C dv/study joint JOINT=shared SEEDS=6``
+   * - DR-27 leakage moves unobservable combinations
+     - A converged block on a persisting exact fs/16 tone at NUM_CH 8 lets
+       leakage decay the 8 unobservable combinations past the use case 4
+       limit in about 13 epochs at KL 8.
+     - serious
+     - Gain and skew leakage is skipped at a run whose line set holds a
+       relation.
+     - ``make -C dv/study joint JOINT=hold SET=lines KL=8``, which still
+       misses the limit on fs/16, 3 fs/16, 5 fs/16, fs/32 and 3 fs/32
 
 Qualifier and loop corrections
 ------------------------------

@@ -33,15 +33,19 @@ Timeline
 --------
 
 The estimator counts word slots from the first window after reset, every slot
-whether or not it holds a valid word, in an 11-bit slot counter that wraps
-every 2,048 slots. A capture can start only where the counter is 512, so there
-is at most one block every 2,048 word slots. Windows are multiples of 1,024
-word slots long and start where the count since reset is a multiple of 1,024,
-so a capture never straddles a window start, and it lies in one qualifier
-block. The offset of 512 puts every completion 576 slots after a multiple of
-1,024, after the verdict of a window that ended there. With captures at 0 every
-completion would fall 64 slots after a window start, before its verdict, and
-every block would be dropped at the shortest windows.
+whether or not it holds a valid word, in a 10-bit slot counter
+(``EST_PERIOD_LOG2``) that wraps every 1,024 slots. A capture can start only
+where the counter is 512 (``EST_CAPTURE_COUNT``), so there is at most one block
+every 1,024 word slots, and every engine keeps up with that rate. Windows are
+multiples of 1,024 word slots long and start where the count since reset is a
+multiple of 1,024, so a capture never straddles a window start, and it lies in
+one qualifier block. The offset of 512 puts every completion 576 slots after a
+multiple of 1,024, after the verdict of a window that ended there. With
+captures at 0 every completion would fall 64 slots after a window start,
+before its verdict, and every block would be dropped at the shortest windows.
+
+The work on block ``j`` is placed in slots counted from its capture start.
+``M`` is ``NUM_CH``.
 
 .. list-table::
    :header-rows: 1
@@ -49,20 +53,34 @@ every block would be dropped at the shortest windows.
    * - Word slots from the capture start
      - Work
    * - 0 to 31
-     - capture of the 32 words of the block
-   * - 32 to about 1,300
-     - window, 256-point complex FFT and split stage into spectrum buffer ``j mod 2``
-   * - 2,048 to 4,095
-     - cross-spectral sums and ``P`` of the block, read from that buffer
-   * - 4,160
+     - capture of the 32 words of the block, word ``w`` written in slot ``w + 1``
+   * - 33 to at most 1,024
+     - window, 256-point complex FFT and split stage, started in slot 33, rows
+       into spectrum buffer ``j mod 2``
+   * - 1,024
+     - the pass of the block starts, or is refused (below)
+   * - 1,024 to ``1,024 + T_pass - 1``
+     - cross-spectral sums and ``P`` of the block, read from that buffer from
+       slot 1,026
+   * - 2,112
      - completion: the block's sums are folded or the block is dropped
 
-The completion instant is fixed at 4,160 word slots after the capture start,
-so the block's fate does not depend on the engines' own latency. Every engine
-is sized to finish its work on one block within 2,048 word slots.
+.. code-block:: text
+
+   T_pass = 523 - 5 M        503, 483 and 443 slots at M = 4, 8 and 16
+
+While block ``j`` is in its pass, block ``j + 1`` is captured and transformed
+into the other buffer. The completion instant is fixed at 2,112 word slots
+after the capture start, so the block's fate does not depend on the engines'
+own latency. The pass of a block starts in slot 1,024 unless weights are being
+formed or are waiting to be formed, or an epoch ends in that slot. A pass that
+starts runs for ``T_pass`` slots. It counts as running in slots 1,024 to
+``1,024 + T_pass - 1``, and a verdict in slot ``1,024 + T_pass`` or later
+counts its block as held in ``P``. Outside the pause for the weights no capture is skipped and no block is
+dropped because the transform or the pass is busy.
 
 A capture starts at every slot where the counter is 512, except while weights
-are being formed (below). Every capture is counted
+are being formed or wait to be formed (Weights). Every capture is counted
 as used or dropped at its completion. The block is dropped, and counted in
 EST_DROP, when any of these holds:
 
@@ -194,6 +212,56 @@ After the eight stages ``Z[q] = v_8[bitrev8(q)]`` for ``q = 0 .. 255``, where
 ``bitrev8`` reverses the eight bits of ``q``. ``Z`` is the 256-point DFT of
 ``z`` scaled by ``2^-(sg_0 + .. + sg_7)`` and rounded.
 
+The transform works in one 64 x 256 one-port RAM (``tic_ram_sp``, one
+``fakeram7_64x256`` macro). Capture word ``w`` is written to word ``w`` of the
+lower half, lane ``l`` at bits ``13 l + 12 .. 13 l``. Otherwise a half holds
+one array of 256 points, word ``a`` holding points ``8 a .. 8 a + 7``, with
+point ``k`` at bits ``32 k + 31 .. 32 k`` and its real part in the lower 16
+bits. The transform makes ten passes, and each pass reads one half and writes
+the other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Reads
+     - Writes
+     - Cycles
+   * - window
+     - ``s``, lower half
+     - ``z = v_0``, upper half
+     - 68
+   * - stage ``t = 0 .. 7``
+     - ``v_t``, upper half for even ``t``, lower half for odd ``t``
+     - ``v_(t+1)``, the other half
+     - 72 each
+   * - split
+     - ``v_8``, upper half
+     - spectrum rows, to the output
+     - 75 (NUM_CH 4 and 8), 77 (NUM_CH 16)
+
+Cycles are counted from 0 at the start of each pass. A pass reads the RAM
+only in even cycles and writes it only in odd cycles, so the one port serves
+two butterflies per cycle. The capture is written only while the transform is
+idle, and the first pass starts two cycles after ``i_start`` so that a capture
+write that comes with ``i_start`` has reached the RAM. Once the window pass has
+read it, the capture is no longer needed, and the next block may be captured
+as soon as the transform is idle.
+
+The window pass reads word ``w`` in cycle ``2 w``. It windows samples ``16 w ..
+16 w + 7`` in cycle ``2 w + 1`` and samples ``16 w + 8 .. 16 w + 15`` in cycle
+``2 w + 2``, with eight multipliers, and writes word ``w`` of ``z`` in cycle
+``2 w + 5``.
+
+Stage ``t`` runs in sixteen groups. Group ``k = 0 .. 15`` reads word ``k``
+(``v_t[8 k .. 8 k + 7]``) in cycle ``4 k`` and word ``k + 16`` in cycle
+``4 k + 2``. In cycle ``4 k + 3 + s``, ``s = 0 .. 3``, the two butterflies
+take ``i = 8 k + 2 s`` and ``i = 8 k + 2 s + 1``. Their outputs
+``v_(t+1)[16 k + 4 s .. 16 k + 4 s + 3]`` come five cycles later, and words
+``2 k`` and ``2 k + 1`` of ``v_(t+1)`` are written in cycles ``4 k + 9`` and
+``4 k + 11``. The last write of a stage is in cycle 71, and ``sg_(t+1)`` is
+taken in cycle 0 of the next pass.
+
 Split stage
 ~~~~~~~~~~~
 
@@ -216,10 +284,92 @@ each componentwise. For ``q = 0`` the two lines give bins 0 and 256. For
 stages. Every component of ``Y`` has a magnitude below 19,779 and fits 16 bits
 signed.
 
+The split stage is evaluated row by row (Spectrum rows), two evaluations per
+cycle and ``128 + M/2`` evaluations in all. ``Z[q]`` lies in word
+``bitrev5(q mod 32)`` of the upper half, at point ``bitrev3(floor(q / 32))``,
+so one word holds the eight ``Z[q]`` of one residue of ``q`` modulo 32, and
+the ``A`` and ``B`` of an evaluation come from the words of the residues ``g``
+and ``-g``. The evaluations run in 17 groups. Group ``g = 0 .. 16`` reads the
+word of residue ``g`` in cycle ``4 g`` and that of residue ``(32 - g) mod 32``
+in cycle ``4 g + 2``, and issues the evaluations of its rows in cycles
+``4 g + 3`` to ``4 g + 6``, those of one row in consecutive cycles. A row is on
+the output six cycles after its last issue.
+
+The last row is out ``718 + n`` cycles after ``i_start``, where ``n`` is the
+number of issue cycles of group 16, that is 720 cycles at NUM_CH 4 and 8
+(``n = 2``) and 722 cycles at NUM_CH 16 (``n = 4``). ``o_busy`` falls in the
+following cycle. A block that is captured in word slots 0 to 31 is therefore
+complete well before the next capture starts at slot 1,024.
+
 The block exponent is ``E = sg_0 + sg_1 + .. + sg_8``, from 0 to 18, so
 ``Y[f] 2^E`` approximates ``sum_n x[n] exp(-j 2 pi f n / 512)``. The bins
 above 256 follow from ``Y[512 - f] = conj(Y[f])``. ``Y[0]`` and ``Y[256]``
 are real.
+
+Spectrum rows
+~~~~~~~~~~~~~
+
+The transform delivers the spectrum in rows, and the consumer writes each row
+as one word of its spectrum buffer. Row ``c``, ``c = 0 .. L/2``, holds the
+``M`` bins ``c + L j``, ``j = 0 .. M - 1``, as entry ``j``. A bin ``b`` above
+256 is given as ``conj(Y[512 - b])``, and ``Y[0]`` and ``Y[256]`` are real.
+There are ``L/2 + 1`` rows (``tic_pkg::est_rows``), that is 65, 33 and 17 at
+NUM_CH 4, 8 and 16.
+
+Row ``c`` takes ``M/2`` split evaluations. For ``j = 0 .. M/2 - 1`` and
+``q = c + L j``, bin ``c + L (M/2 + j)`` is ``256 + q``, whose value is
+``conj(Y[256 - q])``, so one evaluation gives entries ``j`` and ``M/2 + j``.
+An evaluation for ``q`` above 128 is made at ``256 - q``, because the split
+stage defines those bins by its second line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``q``
+     - Evaluated at
+     - Entry ``j``
+     - Entry ``M/2 + j``
+   * - 0 to 127
+     - ``q``
+     - ``Y[q]``, the first line
+     - ``conj(Y[256 - q])``, the second line without its conjugate
+   * - 128
+     - 128
+     - ``Y[128]``, the first line
+     - ``conj(Y[128])``
+   * - 129 to 255
+     - ``256 - q``
+     - ``Y[q]``, the second line
+     - ``conj(Y[256 - q])``, the conjugate of the first line
+
+Every entry is the value that the split stage defines, conjugated after its
+shift where the table says so. An evaluation of the two lines directly at a
+``q`` above 128 is not equivalent, because its imaginary parts differ from
+these wherever a line is an exact multiple of ``2^(16 + sg_8)`` before its
+shift.
+
+Split group ``g`` evaluates the rows ``c = g``, ``32 - g``, ``32 + g`` and
+``64 - g`` in that order, for ``g = 1 .. 15``, and the rows ``c = g``,
+``32 + g`` and ``64 + g`` for ``g = 0`` and 16, each only where ``c <= L/2``.
+Rows leave in that order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - NUM_CH
+     - Row order
+   * - 4
+     - 0, 32, 64, 1, 31, 33, 63, 2, 30, 34, 62, .. 15, 17, 47, 49, 16, 48
+   * - 8
+     - 0, 32, 1, 31, 2, 30, .. 15, 17, 16
+   * - 16
+     - 0, 1, 2, .. 16
+
+Each row is presented for one cycle with ``o_row_valid``, with ``c`` on
+``o_row_idx``, entry ``j`` in element ``j`` of ``o_row`` (real part in bits 15
+.. 0 of the element, imaginary part in bits 31 .. 16) and ``E`` on
+``o_row_exp``. Every row comes exactly once per block, at most one per cycle,
+and there is no handshake.
 
 Cross-spectral sums
 -------------------
@@ -266,14 +416,50 @@ below and never wrap.
 The order of the additions does not change the result, because every sum is
 exact.
 
+Pass
+~~~~
+
+The spectrum is kept in rows. Row ``c``, ``c = 0 .. L/2``, holds in element
+``j = 0 .. M-1`` the bin ``c + L j``, where a bin ``b`` above 256 is stored as
+``conj(Y[512 - b])``, that is as its own value. Every bin of the class
+``f mod L = c`` is in row ``c``, and the class ``L - c`` (``c = 1 .. L/2 - 1``)
+is row ``c`` reversed and conjugated:
+
+.. code-block:: text
+
+   Y[c + L j]     = row_c[j]
+   Y[L - c + L j] = conj(row_c[M - 1 - j])            j = 0 .. M-1
+
+A bin and its partners ``f + k L`` lie in one class. The masking of a bin
+depends only on its class, so a class with ``c <= MASK`` or
+``c >= L - MASK`` holds no pair and every pair of another class counts. The
+weights are kept in the same layout, element ``j`` of weight row ``c`` being
+``r[c + L j]``.
+
+The pass reads rows ``MASK + 1`` to ``L/2`` in increasing order, each once,
+together with its weight row. In a row it visits class ``c`` for
+``j = 0 .. M-1``, then, for ``c < L/2``, class ``L - c`` for
+``j = 0 .. M-1``. It takes one bin ``f`` per cycle and forms its ``M/2`` pairs
+in that cycle. For the bins of class ``L - c`` the pair is formed from the
+stored values and its ``Cim`` is negated, which is exact. The pass visits
+``N = 512 - 5 M`` bins (492, 472 and 432 at ``M`` = 4, 8 and 16) and its
+``o_done`` follows its ``i_start`` by ``N + 8`` cycles, which gives the
+``T_pass`` of the timeline.
+
 Power
 ~~~~~
 
-For ``f = 1 .. 255`` a block that passes the rule of the timeline adds to the weight statistic
-``P[f] += sat48u( (q[f] << 2E) >>> 16 )``, saturating at ``2^48 - 1``. ``P[0]``
-and ``P[256]`` are masked at every ``NUM_CH`` and are not kept. A saturated
-``P[f]`` gives that bin a weight near zero, which is harmless, so it sets no
-flag. ``P`` is zero after reset.
+For every unmasked ``f`` in ``1 .. 255`` a block that passes the rule of the
+timeline adds to the weight statistic
+``P[f] += sat48u( (q[f] << 2E) >>> 16 )``, saturating at ``2^48 - 1``. The
+``P`` of a masked bin is not kept, because no weight depends on it. A
+saturated ``P[f]`` gives that bin a weight near zero, which is harmless, so it
+sets no flag. ``P`` is zero after reset.
+
+``P`` is kept in the row layout of the weights. The ``q[f]`` of the bins below
+256 leave the pass as they are formed, ``M`` of them for each row except
+``L/2``, which has ``M/2``, and the row of ``P`` is read once and written once
+for each row of the pass.
 
 Folding
 ~~~~~~~
@@ -311,9 +497,9 @@ When an epoch ends:
    pass starts until new weights are formed. A pass that is running at the
    epoch end runs to its end, and its block still adds to ``P`` under the rule
    of the timeline.
-3. Weights are formed from ``P`` (below), starting in the cycle after that
-   pass ends, or after the epoch end when no pass runs. ``P`` is cleared as
-   they are formed, and the epoch counter EST_EPOCH counts up.
+3. Weights are formed from ``P`` (below), starting in the slot after that
+   pass ends, or in the slot after the epoch end when no pass runs. ``P`` is
+   cleared as they are formed, and the epoch counter EST_EPOCH counts up.
 
 The epoch sums and the epoch's folded-block count are cleared at the next
 verdict, before that verdict's fold.
@@ -338,11 +524,27 @@ Weights
 
 ``r[256 + f]`` and ``r[256 - f]`` follow by symmetry. ``F`` is
 ``2^-FLOOR_LOG2`` times the mean power per bin, because the unmasked bins of
-1 to 255 hold about half of the 512. The quotient is formed by a restoring
-divider, one bit per cycle, so weight forming takes about 5,000 cycles. The
-new ``r`` replaces the old one only when it is complete, and it is in force for
-every block captured after that. Before the first forming every weight is 0,
-which the first epoch never uses.
+1 to 255 hold about half of the 512. The new ``r`` replaces the old one only
+when it is complete, and it is in force for every block captured after that.
+Before the first forming every weight is 0, which the first epoch never uses.
+
+Weights are formed in row order. The total is taken one bin per cycle over the
+``B = 256 - 5 M / 2`` unmasked bins of 1 to 255. Then each row
+``c = MASK + 1 .. L/2`` of ``P`` is read, its ``M`` quotients are formed four
+at a time on four restoring dividers (one cycle to load and 16 cycles of one
+quotient bit each), the weight row is written and the row of ``P`` is cleared.
+Rows 0 to ``MASK`` get zero weights. In row ``L/2`` the elements
+``j >= M/2`` are the bins of elements ``M - 1 - j`` and take their weights.
+
+Forming starts in the slot after the epoch end when no pass runs, or in slot
+``1,024 + T_pass`` of the block whose pass runs at the epoch end. Captures are
+paused from the epoch end until ``T_form`` slots after the forming start, and
+the first capture can start in the first slot at or after that whose counter
+is 512.
+
+.. code-block:: text
+
+   T_form = 6 + B + (256 / M - 2) (1 + 17 M / 4)      1,368, 1,292 and 1,188 slots at M = 4, 8 and 16
 
 Solve and update
 ----------------
@@ -495,6 +697,383 @@ epoch the count of blocks added to ``P``. EST_DROP counts dropped blocks and
 stops at ``2^32 - 1``. EST_HELD holds the held-mode mask of the last run that
 ended an epoch, bit ``k - 1`` for mode ``k``.
 
+Coupled modes
+-------------
+
+The per-mode solve above is exact only when the cross blocks of the full
+normal matrix vanish. Modes ``k`` and ``k'`` meet at spur bin ``g`` through
+the regressors ``Y(g - s_k)`` and ``Y(g - s_k')``. For noise the two bins are
+uncorrelated and their product averages out. Two spectral lines whose signed
+frequencies sum or differ by a multiple of ``fs / M`` keep their relative phase
+from block to block, because every capture starts on a word boundary, so
+their product never averages out and each mode claims the whole shared bin.
+The joint solve of this section fits every mode at once, with the cross blocks
+taken from a few spectral lines. When no relation holds, the joint matrix is
+block diagonal and the joint solve gives the per-mode result exactly, so one
+solver serves every input.
+
+This section specifies the joint solve as it was modelled in double precision
+(``joint_loop.cpp`` and ``joint_study.cpp`` of ``dv/study``). The RTL is not
+built yet, and the integer widths, roundings and the schedule of the solve
+array follow with it. The structure below is the one the RTL will follow.
+
+Joint normal equations
+~~~~~~~~~~~~~~~~~~~~~~
+
+The complex unknowns are ``theta_k = (a_k, beta_k)`` for every mode
+``k = 1 .. M-1``, and the regressor of mode ``k`` at spur bin ``g`` is
+``z_k(g) = Y(g - s_k) (1, nu(g - s_k))``. The weighted fit of every spur bin
+by ``sum_k theta_k . z_k(g)`` has the normal equations ``H theta = R`` with
+
+.. code-block:: text
+
+   H_kk' = sum_g r[g] conj(z_k(g)) z_k'(g)^T       2 x 2 block, k, k' = 1 .. M-1
+   R_k   = sum_g r[g] conj(z_k(g)) Y(g)
+
+The diagonal blocks and the right-hand side are the sums the estimator already
+keeps, mode ``M - k`` being the mirror of mode ``k``:
+
+.. code-block:: text
+
+   H_kk     = [ S0   S1 ;  S1  S2 ]      R_k     = ( U,        V )
+   H_M-k    = [ S0  -S1 ; -S1  S2 ]      R_M-k   = ( conj(U), -conj(V) )
+
+A real input makes ``a_(M-k) = conj(a_k)`` and ``beta_(M-k) = -conj(beta_k)``,
+so there are ``2 (M - 1)`` real unknowns (6, 14 and 30 at ``M`` = 4, 8 and 16),
+mode 0 being excluded as before. They are ordered by mode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Real unknowns
+   * - ``k = 1 .. M/2 - 1``
+     - ``Re a_k``, ``Im a_k``, ``Re beta_k``, ``Im beta_k``
+   * - ``k = M/2``
+     - ``Re a_k``, ``Im beta_k``
+
+With ``theta = T x``, where column ``x_i`` of ``T`` has entries ``+-1`` or
+``+-j`` in the rows of modes ``k`` and ``M - k``, the real system is
+``N x = b`` with ``N = Re(T^H H T)`` and ``b = Re(T^H R)``. ``T`` has no
+other entries, so forming ``N`` and ``b`` takes additions only. With ``H``
+block diagonal, ``N`` is block diagonal by mode and its solution equals the
+2 x 2 solution of every mode (``Re a`` and ``Im beta`` of mode ``M/2``, the
+parts that the channel estimates use).
+
+Relations
+~~~~~~~~~
+
+Lines ``u`` and ``v`` are bins of ``1 .. 255``, ``u = v`` included. With
+``delta = u - sigma v``, ``c`` the integer nearest to ``delta / L`` and
+``o = delta - c L``, the pair is related for sign ``sigma`` when
+``|o| <= JOINT_D`` and ``c`` is not a multiple of ``M``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Relation
+     - Sign ``sigma``
+     - Example
+   * - a line and its own mirror, ``2u`` near a multiple of ``L``
+     - ``-1``, ``u = v``
+     - a tone at an odd multiple of ``fs / (2 M)``
+   * - two lines whose sum is near a multiple of ``L``
+     - ``-1``
+     - tones at 0.1017 and 0.1483 fs at ``M = 8``
+   * - two lines whose difference is near a multiple of ``L``
+     - ``+1``
+     - tones at 0.1017 and 0.2267 fs at ``M = 8``
+
+A relation counts only when both lines are within ``2^-LINE_LEVEL`` of the
+strongest line in ``P``. ``o`` is kept with the relation, because lines whose
+main lobes overlap couple the modes as well.
+
+Line finder
+~~~~~~~~~~~
+
+At weight forming the lines of the next epoch are the ``N_LINE`` largest
+local maxima of ``P`` over the unmasked bins of ``1 .. 255`` (``P[f]`` above
+``P[f - 1]`` and not below ``P[f + 1]``, the lower bin first on a tie). The
+line set, its relations and the weights ``r`` of every spur bin that the
+relations use are written together into a double-buffered context, which the
+blocks of the next epoch and the run that ends that epoch read. The next
+forming writes the other half, so the run never reads weights that are being
+rewritten (DR-24 of the design review).
+
+A line is a peak when ``P[f] >= 2^LINE_GATE max(P[f - 3], P[f + 3])``. At
+the end of every epoch the strongest peak of the epoch's own ``P`` is
+compared with the context that weighted the epoch. When it lies more than one
+bin from every line of the context, the run gives no gain or skew update and
+counts as a run with every mode held. A line that appears within an epoch
+(noise followed by an alternating tone, for example) therefore never drives a
+solve whose weights and relations were formed without it. Noise has no peak
+by this test, so the gate never acts on it.
+
+Pair sums
+~~~~~~~~~
+
+The main lobe of a line ``u`` is the bins ``u - LOBE .. u + LOBE``, with
+``LOBE = 4`` for the four-term Blackman-Harris window, whose first null lies
+four bins from the peak. For every relation and every bin ``f`` of the lobe of
+``u`` whose partner ``f' = f - c L`` lies within ``LOBE`` of ``sigma v``, a
+used block adds
+
+.. code-block:: text
+
+   p(f, f') += conj(Y(f)) Y(f')
+
+Each relation has ``2 LOBE + 1 - |o|`` products, at most 9. The mirrored and
+transposed pairs are the conjugates of these and are not summed. A product is
+bounded like ``C`` of the per-block sums, so the block, window and epoch sums
+take the widths of ``bU``. The pair sums follow the rules of ``U``, ``V`` and
+``S`` exactly: they are kept per window, folded into the epoch only at an
+eligible verdict, cleared at a restart and taken only from used blocks, so
+the cross blocks and the diagonal blocks always count the same blocks. The
+split stage copies the lobe bins of the lines into flops as it writes them,
+and the cross-spectral pass forms the products from that copy.
+
+Cross blocks
+~~~~~~~~~~~~
+
+The run that ends an epoch forms the cross blocks from the pair sums and the
+frozen weights. Every stored product, its mirror
+``p(-f, -f') = conj(p(f, f'))`` and the transposes of both add, for every mode
+``k = 1 .. M-1`` whose partner ``k' = k + c`` (modulo ``M``) is not mode 0,
+
+.. code-block:: text
+
+   w  = r[f + s_k]
+   H_kk'[0][0] += w p          H_kk'[0][1] += w p nu(f')
+   H_kk'[1][0] += w p nu(f)    H_kk'[1][1] += w p nu(f) nu(f')
+
+with ``H_k'k`` the conjugate transpose. A mode is coupled when any cross
+block of mode ``k`` or ``M - k`` receives a product.
+
+Factorisation, ridge and hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The modes that no relation touches keep the normalised-determinant hold of
+their 2 x 2 block, and a held mode drops out of the system with its unknowns.
+A coupled mode is never held, because a cold start on an alternating tone
+would then never move (DR-26). The remaining unknowns are solved by one
+``LDL^T`` factorisation with a ridge on the coupled modes only:
+
+.. code-block:: text
+
+   N'_ii = N_ii + 2^-RIDGE N_ii      i an unknown of a coupled mode
+   N'_ij = N_ij                      otherwise
+   N' = L D L^T,   x = L^-T D^-1 L^-1 b
+
+The pivot reciprocals come from a table seed refined by two Newton steps. A
+mode that is not coupled takes no ridge, which is why the result equals the
+per-mode solve when no relation holds. An input with a relation is
+underdetermined, not blind: a tone at an odd multiple of ``fs / (2 M)`` gives
+``M - 2`` real equations for ``2 (M - 1)`` unknowns. The ridge keeps the
+combinations that the input cannot see from moving, and the loop nulls the
+visible spurs over a few epochs. The cross blocks hold the lobe products only,
+while the diagonal blocks and the right-hand side hold every bin, among them
+the products of a line with the images of the other modes. The ridge must
+exceed that inconsistency, which at a cold start is about the image level
+(-30 dBc), so RIDGE is small.
+
+The unregularised matrix of the kept unknowns has only non-negative pivots in
+every solve of the study (DR-24). Gain and skew leakage is skipped at a run
+whose context holds a relation (DR-27). The channel estimates and the update
+follow from ``a_k`` and ``beta_k`` as in the per-mode solve.
+
+Registers
+~~~~~~~~~
+
+The settings sit in one register, EST_JOINT, beside EST_CFG. Its address and
+layout are those planned for the RTL, and the reset values are those chosen
+by the study.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Field
+     - Reset
+     - Description
+   * - 0x068
+     - EST_JOINT
+     - [2:0] N_LINE
+     - 2
+     - lines per epoch, 2 to 4; other values are illegal
+   * -
+     -
+     - [11:8] JOINT_D
+     - 8
+     - largest distance in bins of a relation from a multiple of ``L``
+   * -
+     -
+     - [20:16] LINE_LEVEL
+     - 10
+     - a relation counts when both lines are within ``2^-LINE_LEVEL`` of the
+       strongest line in ``P`` (30 dB)
+   * -
+     -
+     - [27:24] RIDGE
+     - 3
+     - ridge ``2^-RIDGE`` of each diagonal entry of a coupled mode
+   * -
+     -
+     - [31:28] LINE_GATE
+     - 6
+     - peak test ``2^LINE_GATE`` (18 dB) of the update gate; 0 turns the gate
+       off
+
+EST_HELD reads a run that the gate stops as every mode held.
+
+Cost of the run
+~~~~~~~~~~~~~~~
+
+The solve has its own array of four pipelined multipliers. The count below is
+for ``N_LINE`` lines with every relation present (``N_LINE^2`` relations,
+each with 9 products). A cross-block entry takes 8 multiplies per product and
+mode, ``LDL^T`` takes one multiply per term with the products ``L_ik d_k``
+kept and 5 per reciprocal, the two triangular solves take ``n (n - 1)``
+multiplies and the scaling ``n``, and the inverse mode DFT takes
+``2 M^2 + M``. The cycles assume the cross blocks, the triangular solves and
+the DFT run at four multiplies per cycle, and each row of ``LDL^T`` takes the
+larger of its work over four and 24 cycles (multiply, adder tree and
+reciprocal in series).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``M``, unknowns
+     - ``N_LINE``
+     - Cross blocks
+     - ``LDL^T``
+     - Triangular, DFT
+     - Multiplies
+     - Cycles
+     - Budget
+   * - 4, 6
+     - 2 / 3 / 4
+     - 612 / 1,377 / 2,448
+     - 95
+     - 36, 36
+     - 779 / 1,544 / 2,615
+     - 327 / 519 / 786
+     - 960
+   * - 8, 14
+     - 2 / 3 / 4
+     - 1,764 / 3,969 / 7,056
+     - 707
+     - 196, 136
+     - 2,803 / 5,008 / 8,095
+     - 888 / 1,440 / 2,211
+     - 1,920
+   * - 16, 30
+     - 2 / 3 / 4
+     - 4,068 / 9,153 / 16,272
+     - 5,515
+     - 900, 528
+     - 11,011 / 16,096 / 23,215
+     - 2,857 / 4,129 / 5,908
+     - 3,840
+
+At ``N_LINE = 2`` the joint run fits the budget of a run that ends an epoch at
+every ``M``. The rest of that run (verdict, update, clamps) comes on top of
+these cycles and has 633, 1,032 and 983 cycles left at ``M`` = 4, 8 and 16. ``N_LINE`` 3 and 4 need more multipliers at ``M = 16``, and 4
+at ``M = 8`` as well. ``make -C dv/study joint JOINT=cost`` prints the table.
+
+Study
+~~~~~
+
+The figures come from the double-precision closed loop of
+``make -C dv/study joint``, the estimator of ``make study`` on the block's own
+timeline at one capture per 1,024 word slots (the short first epoch, the pause
+for the weights, the swap delay, dropped blocks), EST_LOG2 4, EST_COLD_LOG2 4,
+N_COLD 6, steps 0 then 1, the four-term Blackman-Harris window and weights
+that are zero where ``P`` exceeds ``(2^16 - 1) F``. They are own-spur figures
+in dBFS after ``2^24`` aggregate samples from a cold start, worst over the
+seeds, against -72 dBFS with 6 dB of margin (-78). They are not figures of
+the RTL, which is not built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Command (``make -C dv/study joint`` and)
+     - ``M = 8`` (8, 12, 15)
+     - ``M = 16`` (16, 14, 23)
+     - Per-mode solve, ``M`` = 8, 16
+   * - exact ``fs/16``, ``3 fs/16``, ``5 fs/16`` at ``M = 8`` and odd
+       multiples of ``fs/32`` to ``11 fs/32`` at ``M = 16``, seeds 1 to 6
+     - ``JOINT=shared SEEDS=6``
+     - -74.1 (14 of 18 at -78 or below)
+     - -74.4 (34 of 36)
+     - -62.5, -47.4
+   * - the same, exact joint fit over every bin
+     - the same
+     - -75.3 (16 of 18)
+     - -76.5 (35 of 36)
+     -
+   * - two tones whose sum or difference is ``fs / M`` or ``2 fs / M``,
+       seeds 1 to 3
+     - ``JOINT=two SEEDS=3``
+     - -81.5
+     - -84.9
+     - -71.1, -74.7 (seed 1)
+   * - tones 1 to 8 bins above and below ``fs/16`` (``M = 8``) and
+       ``3 fs/32`` (``M = 16``), seed 1
+     - ``JOINT=near SEEDS=1``
+     - -74.6 at +1 bin, -91.1 from 2 bins
+     - -76.8 at +1 bin, -95.9 from 2 bins
+     - -75.6, -76.7
+   * - the same, 0.25 and 0.5 bins
+     - the same
+     - -39.8 (exact joint fit -39.8)
+     - -39.4 (exact -40.8)
+     - -33.9, -33.1
+   * - noise over the four wide bands and ``fs/16`` wide at 0.05 to
+       0.37 fs, seed 1
+     - ``JOINT=noise SEEDS=1``
+     - -80.7 (-76.6 after 2^23 samples)
+     - -84.0 (-82.0)
+     - -79.8 (-74.0), -76.8 (-79.0)
+   * - alternating tones from a converged block, ``2^25`` samples with
+       leakage (KL 8), largest gain and skew move in units (limits 157
+       and 13), seed 1
+     - ``JOINT=hold SET=lines SEEDS=1 KL=8``
+     - 324, 243 (``fs/16``); 91, 16 (``3 fs/16``); 314, 39 (``5 fs/16``)
+     - 22,111, 2,412 (``fs/32``); 44, 23 (``3 fs/32``); at most 70 and 10
+       for ``5 fs/32`` to ``11 fs/32``
+     - 3,189, 794; 24,625, 2,258
+   * - the same, own spurs of the noise after it returns, and the samples
+       to reach -72 dBFS
+     - the same
+     - -75.4, at most ``5.4 x 10^6``
+     - -75.8, at most ``8.2 x 10^6``
+     -
+
+``SET=chosen`` (the default) runs the per-mode solve, the exact joint fit and
+the joint solve of this section on the same converter codes, and
+``SET=lines`` the joint solve alone. In the figures ``fs/16`` wide noise
+stands for the use case 2 grid's narrow bands.
+
+The outcome for each input is:
+
+* A tone at an odd multiple of ``fs / (2 M)`` at ``M`` = 8 and 16 converges
+  from a cold start on its own spurs. Every run meets -72 dBFS, and 48 of the
+  54 meet -78. From a converged block the joint solve moves gain and skew by
+  less than the per-mode solve but still beyond the use case 4 limits on
+  ``fs/16`` and ``5 fs/16`` at ``M = 8`` and on ``fs/32`` and ``3 fs/32`` at
+  ``M = 16``.
+* Two tones whose sum or difference is ``fs / M`` or ``2 fs / M`` converge on
+  their own spurs below -78 dBFS.
+* A tone within half a bin of an odd multiple of ``fs / (2 M)`` is not
+  nulled by any of the three solves, the exact joint fit included, because
+  the images of the tone and of its mirror lie under one main lobe. One bin
+  away the spurs meet -72 dBFS without the 6 dB of margin, and from two bins
+  they are below -91 dBFS.
+* Band-limited noise converges as fast as with the per-mode solve, and the
+  line gate never acts on it.
+
 Parameters
 ----------
 
@@ -623,6 +1202,48 @@ against -36.8 dBFS), and the difference was not traced. The study's own
 weights never reach zero, so it does not show the bias of coherent tones that
 decided the window.
 
+Limits
+------
+
+Band-limited noise that covers a multiple of ``fs / M`` cannot be told from an
+offset line at that frequency. An unbiased estimate of the complex amplitude of
+a line under Gaussian noise of two-sided density ``S`` (power per unit of
+normalised frequency) at its frequency has a variance of at least ``S / N``
+over ``N`` samples. A real line of that variance on each of its two
+components stands ``10 log10(4 S / N)`` dB below a full-scale sine. The tests
+of the use case 2 grid draw noise of 0.25 of full scale rms, so a band of
+width ``B`` (in ``fs``, one side) has ``S = 0.0625 / (2 B)``, and after
+``N = 2^24`` samples the bound on the line at 3 fs/8 is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Band around 0.37 fs
+     - Bound on the line at 3 fs/8
+   * - fs/16 wide
+     - -69.2 dBFS
+   * - fs/64 wide
+     - -63.2 dBFS
+   * - fs/256 wide
+     - -57.2 dBFS
+
+The use case 2 target of -72 dBFS lies below each bound, so no unbiased
+estimate meets it on these inputs. The tone gate of the offset statistics is
+not an unbiased estimate and can do better on some draws. The measured figures
+are in the README beside the bound.
+
+At ``DIFF_TAPS`` 7 the response ``H(w) / w`` of the differentiator runs from
+1.13 to 0.87 over 0.02 to 0.40 fs (a ripple of 12.9%, :doc:`differentiator`).
+The skew loop nulls the image where it converged, so at a frequency ``f`` the
+corrected skew keeps a relative error ``e`` of up to the peak-to-peak ripple,
+25.8%, between the two ends of the band, and of up to the ripple, 12.9%, from
+a loop that converged near the middle. A skew pattern within the use case 2
+draw of ±0.5% has mode amplitudes ``|T_k|`` of at most 0.5% of a sample
+period, and the image of a -1 dBFS tone then stands at
+``20 log10(0.891 * 2 pi f * |T_k| * e)``. At 0.40 fs that is -50.8 dBFS for
+``e`` of 25.8% and -56.8 dBFS for ``e`` of 12.9%, so the small build cannot
+meet -72 dBFS over a wide band on every skew draw.
+
 Units
 -----
 
@@ -646,14 +1267,14 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
      - capture buffer 32 x 208, two stage buffers 128 x 64 (two points per
        word)
    * - ``tic_est_xspec``
-     - spectrum buffers, cross-spectral pairs, block sums, ``|Y(f)|^2`` for
-       ``P``
-     - two spectrum buffers of bins 0 to 255 in ``M/2``
-       banks (a bin above 256 is read as the conjugate of its mirror), weights
-       in the same banks
+     - spectrum buffers, cross-spectral pairs of one bin per cycle on ``M/2``
+       lanes, block sums, ``|Y(f)|^2`` for ``P``
+     - two spectrum buffers and the weights, ``L/2 + 1`` rows of
+       ``M`` x 32 and ``M`` x 16 bits
    * - ``tic_est_weight``
-     - ``P`` accumulation, the floor and the weight divider
-     - ``P``, 256 x 48
+     - ``P`` accumulation a row at a time, the total, the floor and four weight
+       dividers
+     - ``P``, ``L/2 + 1`` rows of ``M`` x 48 bits
    * - ``tic_ram_sp``
      - one-port RAM wrapper, one-cycle read, with its own simulation model
      - mapped to the PDK's one-port macros in synthesis
@@ -720,12 +1341,16 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
      - in
      - 1
      - ``o_busy`` of ``tic_est_fft``
-   * - ``o_xspec_wr_buf``, ``o_xspec_start``
+   * - ``o_xspec_wr_buf``
+     - out
+     - 1
+     - ``i_wr_buf`` of ``tic_est_xspec``, the parity of the capture's period,
+       set with ``o_fft_start``
+   * - ``o_xspec_start``, ``o_xspec_rd_buf``
      - out
      - 1 each
-     - ``i_wr_buf`` and ``i_start`` of ``tic_est_xspec``. The buffer select
-       follows the period of the slot counter, and the pass of a block
-       starts with the first word of the next period
+     - ``i_start`` and ``i_rd_buf`` of ``tic_est_xspec``, in slot 1,026 of the
+       block, with the parity of the block's period
    * - ``i_xspec_busy``, ``i_xspec_done``
      - in
      - 1 each
@@ -805,31 +1430,28 @@ end of the first epoch, which gives no update.
    * - ``o_busy``
      - out
      - 1
-     - high from the cycle after ``i_start`` until the last bin is out
-   * - ``o_bin_valid``
+     - high from the cycle after ``i_start`` until the last row is out
+   * - ``o_row_valid``
      - out
      - 1
-     - a bin pair is on ``o_bin_*``
-   * - ``o_bin_idx``
+     - a spectrum row is on ``o_row*``, at most one per cycle
+   * - ``o_row_idx``
      - out
-     - 8
-     - ``q``, 0 to 128, each exactly once per block in any order
-   * - ``o_bin_lo``
+     - 7
+     - the row ``c``, 0 to ``256 / M``, each exactly once per block in the
+       order of Spectrum rows
+   * - ``o_row``
      - out
-     - 32
-     - ``Y[q]``, real part at bits 15 .. 0, imaginary part at 31 .. 16
-   * - ``o_bin_hi``
-     - out
-     - 32
-     - ``Y[256 - q]`` for ``q = 1 .. 127`` and ``Y[256]`` for ``q = 0``
-   * - ``o_bin_exp``
+     - ``M`` x 32
+     - entry ``j`` of row ``c`` in element ``j``, real part at bits 15 .. 0,
+       imaginary part at 31 .. 16
+   * - ``o_row_exp``
      - out
      - 5
-     - the block exponent ``E``, valid with every bin
+     - the block exponent ``E``, valid with every row
 
 ``i_start`` may only be high while ``o_busy`` is low, and ``i_cap_we`` only
-while ``o_busy`` is low. The last bin leaves within 1,500 cycles of
-``i_start``.
+while ``o_busy`` is low.
 
 ``tic_est_xspec`` ports:
 
@@ -840,35 +1462,42 @@ while ``o_busy`` is low. The last bin leaves within 1,500 cycles of
      - Dir
      - Width
      - Meaning
-   * - ``i_bin_*``
+   * - ``i_row_valid``, ``i_row_idx``, ``i_row``, ``i_row_exp``
      - in
-     -
-     - the bin pairs of ``tic_est_fft``, written to spectrum buffer
-       ``i_wr_buf`` with their conjugate bins
+     - 1, 7, ``M`` x 32, 5
+     - the rows of ``tic_est_fft``, written to spectrum buffer ``i_wr_buf``
+       in the cycle they arrive
    * - ``i_wr_buf``
      - in
      - 1
-     - buffer that arriving bins are written to
-   * - ``i_start``
+     - buffer that arriving rows are written to
+   * - ``i_start``, ``i_rd_buf``
      - in
-     - 1
-     - start the pass over the other buffer
-   * - ``i_r_we``, ``i_r_idx``, ``i_r_data``
+     - 1 each
+     - start the pass over buffer ``i_rd_buf``
+   * - ``i_r_we``, ``i_r_row``, ``i_r_data``
      - in
-     - 1, 8, 16
-     - write ``r[f]`` for ``f = i_r_idx`` (1 to 255); only while no pass runs
+     - 1, 7, ``M`` x 16
+     - write weight row ``i_r_row``, element ``j`` at bits ``16 j`` upwards;
+       only while no pass runs
    * - ``o_busy``
      - out
      - 1
-     - a pass runs
-   * - ``o_q_valid``, ``o_q_idx``, ``o_q``, ``o_q_exp``
+     - a pass runs, or the weights are being cleared after reset
+   * - ``o_q_valid``, ``o_q_row``, ``o_q_pos``, ``o_q_last``
      - out
-     - 1, 8, 30, 5
-     - ``q[f]`` of ``f = 1 .. 255``, each once per pass, and ``E``
+     - 1, 7, ``log2(M)``, 1
+     - ``q[f]`` of element ``o_q_pos`` of row ``o_q_row``, for every unmasked
+       ``f`` of 1 to 255 once per pass, ``o_q_last`` on the last of its row
+   * - ``o_q``, ``o_q_exp``
+     - out
+     - 30, 5
+     - ``q[f]`` and ``E``
    * - ``o_done``
      - out
      - 1
-     - one cycle when the pass is complete
+     - one cycle, ``N + 8`` cycles after ``i_start``, when the pass is
+       complete
    * - ``o_sum``
      - out
      - ``M/2`` x 7 sums
@@ -879,9 +1508,12 @@ while ``o_busy`` is low. The last bin leaves within 1,500 cycles of
      - 5
      - ``E`` of the block of the pass
 
-A pass ends within 2,040 cycles of its ``i_start`` at every ``NUM_CH``, so it
-is over before the next pass starts 2,048 cycles later. ``o_q_valid`` is never
-high in two consecutive cycles.
+The rows of a pass do not interleave in the ``q`` stream, and the first ``q``
+of a row follows the last ``q`` of the row before by at least 3 cycles, which
+leaves the one-port ``P`` a cycle to write each row back. A row may be written
+to the buffer that no pass reads in any cycle, so a row that arrives in the
+cycle of ``i_start`` must go to the other buffer. The weights are 0 after
+reset.
 
 ``tic_est_weight`` ports:
 
@@ -892,15 +1524,14 @@ high in two consecutive cycles.
      - Dir
      - Width
      - Meaning
-   * - ``i_q_valid``, ``i_q_idx``, ``i_q``, ``i_q_exp``
+   * - ``i_q_valid``, ``i_q_row``, ``i_q_pos``, ``i_q_last``, ``i_q``, ``i_q_exp``
      - in
-     - 1, 8, 30, 5
+     - 1, 7, ``log2(M)``, 1, 30, 5
      - the ``q[f]`` stream of ``tic_est_xspec``
    * - ``i_p_add``
      - in
      - 1
-     - the block of the current pass adds to ``P``; sampled with each
-       ``q[f]``
+     - the block of the current pass adds to ``P``; constant through a pass
    * - ``i_form``
      - in
      - 1
@@ -912,15 +1543,16 @@ high in two consecutive cycles.
    * - ``o_forming``
      - out
      - 1
-     - high from the cycle after ``i_form`` until the last weight is written
-   * - ``o_r_we``, ``o_r_idx``, ``o_r_data``
+     - high from the cycle after ``i_form`` until the last weight row is
+       written, ``T_form - 2`` cycles
+   * - ``o_r_we``, ``o_r_row``, ``o_r_data``
      - out
-     - 1, 8, 16
-     - weight writes to ``tic_est_xspec``
+     - 1, 7, ``M`` x 16
+     - weight row writes to ``tic_est_xspec``
 
 ``i_form`` may only be high while no pass runs and ``o_forming`` is low, and no
-pass starts while ``o_forming`` is high. Weight forming ends within 6,000
-cycles.
+pass starts while ``o_forming`` is high. A row of ``P`` is read at the first
+``q`` of its row and written back in the cycle after the last.
 
 ``tic_ram_sp`` has the parameters ``DEPTH`` and ``WIDTH`` and the ports
 ``i_clk``, ``i_en``, ``i_we``, ``i_addr``, ``i_wdata`` and ``o_rdata``. A read

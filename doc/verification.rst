@@ -60,9 +60,29 @@ The spectral path has a bit-exact model of its own
 (``dv/model/tic_model_spectral.cpp``: the transform, the cross-spectral sums,
 ``P``, the weights and the mode solve), written from :doc:`estimator`, and the
 control of captures, drops and epochs is modelled word slot by word slot in
-``dv/model/tic_model_est.cpp``. ``dv/model-check`` checks the model against a
-double-precision FFT and solve, against the bounds of the specification and
-against separate bookkeeping of the control rules. Each estimator unit has a
+``dv/model/tic_model_est.cpp``. The control model places every block on the
+timeline of :doc:`estimator`: a capture every 1,024 word slots, the pass 1,024
+slots after the capture, completion at 2,112, and the pass and weight forming
+lengths ``T_pass`` and ``T_form`` from the formulas in NUM_CH. ``dv/model-check``
+checks the model against a double-precision FFT and solve, against the bounds
+of the specification and against separate bookkeeping of the control rules,
+which takes ``T_pass`` and ``T_form`` from the values tabulated in
+:doc:`estimator` rather than from the formulas. Its ``path_pass_at_epoch_end``
+case gives verdicts late in the window, so that a pass runs at every epoch end
+and forming has to wait for it, and ``path_verdict_at_pass_end`` puts every
+verdict in the slot ``1,024 + T_pass`` of a block, which must count that
+block in ``P``. Neither happens at the top level, where verdicts come at most
+307 slots into a window and passes run from 512 to at most 1,014 slots after
+a multiple of 1,024.
+
+``dv/modelrun/closed_loop`` runs the converter model, the transaction-level
+model and the estimation model together as a bit-exact closed loop without the
+RTL, and measures the spurs with ``spur.py`` like the perf tests.
+``make -C dv/modelrun uc2`` runs it on the noise bands of ``est_grid_wide``,
+``est_grid_fs16`` and ``est_grid_fs64`` at the default build with the register
+reset values (``SEED`` and extra options in ``ARGS``), two bands at a time. Its
+converter draws differ from those of the perf tests, so its figures preview
+theirs and do not replace them. Each estimator unit has a
 testbench that compares it with that model:
 
 .. list-table::
@@ -198,7 +218,8 @@ builds a test is restricted to; the other tests run in all three.
    * - convergence
      - ``converge_tone_sweep``, ``converge_drop``, ``converge_noise_cold``,
        ``converge_noise_cold_sched``, ``converge_noise_bands``,
-       ``converge_pulsed``, ``drift``, ``hold_all``, ``review_conv_off_scale``,
+       ``converge_pulsed``, ``drift``, ``drift_noise_wide``,
+       ``drift_noise_fs16``, ``hold_all``, ``review_conv_off_scale``,
        ``review_nyquist_edge`` (perf)
      - all
 
@@ -218,6 +239,20 @@ warms up over the whole 2^24-sample budget. ``converge_noise_cold_sched``
 leaves KO to its ramp and, once the cold phase is over, writes KG and KS of
 STEP to 2 at EST_EPOCH 12 and to 3 at EST_EPOCH 18. Its probes must meet the
 spur target like those of ``converge_noise_cold``.
+
+``drift`` runs use case 3 on a tone and measures the spurs on every
+consecutive FFT block of the captured output. ``drift_noise_wide`` and
+``drift_noise_fs16`` run it on band-limited noise (0.02 to 0.40 fs, and fs/16
+wide centred at 0.20 fs, 200 sinusoids at 0.25 of full scale rms). The spurs
+of a noise input cannot be read off the output, so these tests measure them
+from the coefficients. After the 2^24-sample cold start the skew ramp and
+gain drift start, and at the start of the ramp and every 2^21 samples after
+it (17 points) the test reads the active bank over APB and checks it against
+the model. It then corrects -1 dBFS probe tones at the band's centre and both
+edges in double precision with that bank. Each probe is sampled by a copy of
+the converter model whose channels hold the mismatches of that instant. The
+worst spur of the three probes, offset lines included, must be below
+-66 dBFS at every point.
 
 ``hold_all`` takes its blind inputs from NUM_CH: every multiple of
 ``fs / NUM_CH`` up to fs/2, every odd multiple of ``fs / (2 NUM_CH)``, tones
@@ -312,7 +347,7 @@ requirements.
    * - use case 2, convergence from cold
      - ``converge_tone`` (default build), the convergence group (perf)
    * - use case 3, drift
-     - ``drift`` (perf)
+     - ``drift``, ``drift_noise_wide``, ``drift_noise_fs16`` (perf)
    * - use case 4, blind inputs
      - ``hold_short`` (default build), ``hold_all``, ``hold_pulsed_tone``
        (perf)

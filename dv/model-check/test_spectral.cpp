@@ -979,12 +979,28 @@ std::vector<Verdict> run_path(const Script& sc, uint64_t slots, tic::SpectralPat
   return out;
 }
 
+// timeline of the specification: a capture every 1,024 slots at 512, its pass one period
+// later, its completion 2,112 slots after the capture
+constexpr uint64_t kPeriod = 1024;
+constexpr uint64_t kCompletion = 2112;
+
+// T_pass and T_form as the specification tabulates them
+uint64_t spec_pass_slots(int num_ch) { return num_ch == 4 ? 503 : num_ch == 8 ? 483 : 443; }
+
+uint64_t spec_form_slots(int num_ch) { return num_ch == 4 ? 1368 : num_ch == 8 ? 1292 : 1188; }
+
 // independent bookkeeping of the same script from the timeline and epoch rules
 bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
                 const std::vector<Verdict>& verdicts) {
   const uint64_t W = sc.window_len;
   const int modes = sc.num_ch / 2;
+  const uint64_t pass = spec_pass_slots(sc.num_ch);
+  const uint64_t forming = spec_form_slots(sc.num_ch);
   using Rec = tic::SpectralPath::Record;
+  if (sp.pass_slots != pass || sp.form_slots != forming)
+    error("pass and forming of %llu and %llu slots, expected %llu and %llu",
+          static_cast<unsigned long long>(sp.pass_slots), static_cast<unsigned long long>(sp.form_slots),
+          static_cast<unsigned long long>(pass), static_cast<unsigned long long>(forming));
 
   // epoch ends and forming windows
   std::vector<uint64_t> ends;
@@ -1004,24 +1020,24 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
   // forming starts after the epoch end once no pass runs, and lasts form_slots
   std::vector<uint64_t> pass_starts;
   for (const Rec& b : sp.records)
-    if (b.pass_run) pass_starts.push_back(b.capture + 2048);
+    if (b.pass_run) pass_starts.push_back(b.capture + kPeriod);
   for (size_t i = 0; i < sp.form_records.size() && i < ends.size(); ++i) {
     uint64_t t = ends[i] + 1;
     for (uint64_t ps : pass_starts)
-      if (ps <= ends[i] && ps + sp.pass_slots > t) t = ps + sp.pass_slots;
+      if (ps <= ends[i] && ps + pass > t) t = ps + pass;
     if (sp.form_records[i].start != t) error("forming %zu starts at %llu, expected %llu", i, static_cast<unsigned long long>(sp.form_records[i].start), static_cast<unsigned long long>(t));
-    if (sp.form_records[i].end != sp.form_records[i].start + sp.form_slots) error("forming %zu length", i);
+    if (sp.form_records[i].end != sp.form_records[i].start + forming) error("forming %zu length", i);
   }
 
   size_t next = 0;
-  for (uint64_t c = 512; c + 4160 < slots; c += 2048) {
+  for (uint64_t c = 512; c + kCompletion < slots; c += kPeriod) {
     if (blocked(c)) continue;
     if (next >= sp.records.size() || sp.records[next].capture != c) {
       error("no block captured at %llu", static_cast<unsigned long long>(c));
       return false;
     }
     const Rec& b = sp.records[next++];
-    if (b.completion != c + 4160) error("block %llu completes at %llu", static_cast<unsigned long long>(c), static_cast<unsigned long long>(b.completion));
+    if (b.completion != c + kCompletion) error("block %llu completes at %llu", static_cast<unsigned long long>(c), static_cast<unsigned long long>(b.completion));
     bool bad = false;
     for (uint64_t t = c; t < c + 32; ++t) bad |= bad_word(sc, t);
     const bool blind = c / qual_len(sc) == sc.blind_block;
@@ -1033,7 +1049,7 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
     for (uint64_t e : ends) epoch |= e > c && e <= b.completion;
     const unsigned want = (bad ? 1u : 0u) | (blind ? 2u : 0u) | (gap ? 4u : 0u) | (restarted ? 8u : 0u) | (epoch ? 16u : 0u);
     if (b.drops != want) error("block %llu: drops 0x%x, expected 0x%x", static_cast<unsigned long long>(c), b.drops, want);
-    const bool pass_run = !blocked(c + 2048);
+    const bool pass_run = !blocked(c + kPeriod);
     if (b.pass_run != pass_run) error("block %llu: pass %d, expected %d", static_cast<unsigned long long>(c), b.pass_run, pass_run);
     if (b.p_added != (pass_run && !bad && !blind)) error("block %llu: P rule", static_cast<unsigned long long>(c));
     if (b.folded != (b.drops == 0 && c > ends[0])) error("block %llu: folded %d", static_cast<unsigned long long>(c), b.folded);
@@ -1063,7 +1079,7 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
     ++form;
   };
   for (const Rec& b : sp.records) {
-    const uint64_t ps = b.capture + 2048;
+    const uint64_t ps = b.capture + kPeriod;
     while (form < sp.form_records.size() && sp.form_records[form].start <= ps) close_forming();
     if (!b.p_added) continue;
     int32_t s[kNb];
@@ -1071,16 +1087,16 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
     power_add(p, transform(s));
   }
 
-  // the first epoch ends at the first verdict with 16 blocks in P, each counted once its pass
-  // is over
-  const uint64_t pass_over = 2048 + sp.pass_slots;
+  // the first epoch ends at the first verdict with 16 blocks in P, each counted from the slot
+  // after its pass
+  const uint64_t pass_over = kPeriod + pass;
   uint32_t before = 0;
-  for (const Rec& b : sp.records) before += b.p_added && b.capture + pass_over < ends[0];
+  for (const Rec& b : sp.records) before += b.p_added && b.capture + pass_over <= ends[0];
   uint32_t at_previous = 0;
   for (const Verdict& v : verdicts) {
     if (v.slot >= ends[0]) break;
     at_previous = 0;
-    for (const Rec& b : sp.records) at_previous += b.p_added && b.capture + pass_over < v.slot;
+    for (const Rec& b : sp.records) at_previous += b.p_added && b.capture + pass_over <= v.slot;
   }
   if (before < 16 || at_previous >= 16) error("first epoch ends with %u blocks in P, %u at the verdict before", before, at_previous);
 
@@ -1101,7 +1117,7 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
       int32_t s[kNb];
       block_at(b.capture, s);
       const Spectrum y = transform(s);
-      const uint64_t ps = b.capture + 2048;
+      const uint64_t ps = b.capture + kPeriod;
       size_t wi = weights.size();
       for (size_t i = 0; i < weights.size(); ++i)
         if (in_force[i] <= ps) wi = i;
@@ -1266,6 +1282,60 @@ bool case_path_short_windows() {
   return ok;
 }
 
+// verdicts late enough in the window that a pass runs at every epoch end, so forming waits
+// for it
+bool case_path_pass_at_epoch_end() {
+  bool ok = true;
+  for (int m : {4, 8, 16}) {
+    Script sc;
+    sc.num_ch = m;
+    sc.verdict_delay = 700;
+    tic::SpectralPath sp(sc.num_ch);
+    sp.keep_records = true;
+    const std::vector<Verdict> verdicts = run_path(sc, 300000, sp);
+    ok &= check_path(sc, 300000, sp, verdicts);
+    size_t late = 0;
+    for (size_t i = 0; i < sp.form_records.size(); ++i)
+      for (const Verdict& v : verdicts)
+        if (v.ends && sp.form_records[i].start > v.slot + 1 && sp.form_records[i].start < v.slot + 1024) ++late;
+    if (late == 0) {
+      error("NUM_CH %d: no forming waited for a pass", m);
+      ok = false;
+    }
+    std::printf("  NUM_CH %d: %zu of %zu formings waited for a pass\n", m, late, sp.form_records.size());
+  }
+  return ok && errors == 0;
+}
+
+// verdicts in the slot where a pass ends: the first epoch ends at the verdict in the slot
+// right after the last slot of the sixteenth pass
+bool case_path_verdict_at_pass_end() {
+  bool ok = true;
+  for (int m : {4, 8, 16}) {
+    Script sc;
+    sc.num_ch = m;
+    sc.verdict_delay = 512 + spec_pass_slots(m);
+    tic::SpectralPath sp(sc.num_ch);
+    sp.keep_records = true;
+    const std::vector<Verdict> verdicts = run_path(sc, 200000, sp);
+    ok &= check_path(sc, 200000, sp, verdicts);
+    uint64_t sixteenth = 0;
+    int n = 0;
+    for (const auto& b : sp.records)
+      if (b.p_added && ++n == 16) sixteenth = b.capture + kPeriod + spec_pass_slots(m);
+    uint64_t first_end = 0;
+    for (const Verdict& v : verdicts)
+      if (v.ends && first_end == 0) first_end = v.slot;
+    if (first_end != sixteenth) {
+      error("NUM_CH %d: first epoch ends at %llu, the sixteenth pass at %llu", m,
+            static_cast<unsigned long long>(first_end), static_cast<unsigned long long>(sixteenth));
+      ok = false;
+    }
+    std::printf("  NUM_CH %d: first epoch ends at %llu\n", m, static_cast<unsigned long long>(first_end));
+  }
+  return ok && errors == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1288,6 +1358,8 @@ int main(int argc, char** argv) {
       {"path_drops", case_path_drops},
       {"path_quiet_sub", case_path_quiet_sub},
       {"path_short_windows", case_path_short_windows},
+      {"path_pass_at_epoch_end", case_path_pass_at_epoch_end},
+      {"path_verdict_at_pass_end", case_path_verdict_at_pass_end},
   };
   int passed = 0;
   int failed = 0;

@@ -14,9 +14,9 @@ constexpr int32_t kZMax = (1 << 17) - 1;
 constexpr int32_t kYMin = -32768;
 constexpr int32_t kYMax = 32767;
 
-// the estimator completes its first block 4,160 word slots after the first window start,
+// the estimator's first pass ends more than 1,536 word slots after the first window start,
 // so its counters are known before that
-constexpr uint64_t kEstQuietCycles = 4096;
+constexpr uint64_t kEstQuietCycles = 1536;
 
 // a sticky bit stays uncertain while an event is this close to a clear or a read
 constexpr int64_t kEventSlack = 16;

@@ -554,10 +554,10 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
 
 namespace {
 
-constexpr uint64_t kSlotPeriod = 2048;
+constexpr uint64_t kSlotPeriod = 1024;
 constexpr uint64_t kCaptureSlot = 512;
 constexpr uint64_t kBlockWords = 32;
-constexpr uint64_t kPassStart = 2048;
+constexpr uint64_t kPassStart = 1024;
 constexpr uint32_t kFirstEpochBlocks = 16;
 
 void fold_sums(spectral::ModeSums& acc, const spectral::ModeSums& x, int exp, bool* sat) {
@@ -587,13 +587,17 @@ SpectralPath::SpectralPath(int num_ch)
       modes_(num_ch / 2),
       win_(num_ch / 2, spectral::ModeSums{}),
       epoch_(num_ch / 2, spectral::ModeSums{}) {
-  // pass and forming lengths of the engines at NUM_CH 4, 8 and 16, from their unit benches;
-  // the first capture after an epoch end keeps at least 140 slots of margin to them
-  const int i = num_ch <= 4 ? 0 : (num_ch == 8 ? 1 : 2);
-  const uint64_t pass[3] = {1143, 2003, 1851};
-  const uint64_t form[3] = {4944, 4764, 4404};
-  pass_slots = pass[i];
-  form_slots = form[i];
+  pass_slots = pass_length(num_ch);
+  form_slots = form_length(num_ch);
+}
+
+uint64_t SpectralPath::pass_length(int num_ch) { return 523 - 5 * static_cast<uint64_t>(num_ch); }
+
+// the total over the unmasked bins, then four quotients of 17 cycles at a time per row
+uint64_t SpectralPath::form_length(int num_ch) {
+  const uint64_t m = static_cast<uint64_t>(num_ch);
+  const uint64_t bins = 256 - 5 * m / 2;
+  return 6 + bins + (256 / m - 2) * (1 + 17 * m / 4);
 }
 
 void SpectralPath::reset() {
@@ -740,9 +744,9 @@ void SpectralPath::rest_phase(const StatsEvent& e) {
     }
   }
 
-  // P holds the block once its pass is over
+  // P holds the block once its pass is over, for a verdict in the slot after its last one
   for (const Block& b : flight_) {
-    if (b.rec.p_added && t == b.rec.capture + kPassStart + pass_slots) {
+    if (b.rec.p_added && t + 1 == b.rec.capture + kPassStart + pass_slots) {
       ++p_blocks_;
       ++p_blocks_total;
     }

@@ -405,13 +405,15 @@ class SpectralPath {
   // words of a verdict's slot or earlier that had not arrived when it was given
   uint64_t late_verdicts = 0;
 
-  // latencies of the engines, which decide the first capture after an epoch end: slots from a
+  // lengths of the engines, which decide the first capture after an epoch end: slots from a
   // pass start to the first slot without the pass, and from a forming start to the first slot
   // with the new weights in force
+  static uint64_t pass_length(int num_ch);
+  static uint64_t form_length(int num_ch);
   uint64_t pass_slots = 0;
   uint64_t form_slots = 0;
   // slots from a capture start to its completion
-  uint64_t completion_slots = 4160;
+  uint64_t completion_slots = 2112;
 
   // per block, for the tests
   struct Record {

@@ -39,3 +39,25 @@ grid: $(BUILD_DIR)/closed_loop
 	  $(BUILD_DIR)/closed_loop --name $$n --seed $(SEED) --out $(BUILD_DIR) \
 	  --spur $(ROOT)/dv/scripts/spur.py --trace "$$@" > $(BUILD_DIR)/$$n.log 2>&1'
 	@cat $(BUILD_DIR)/*.log | grep '^SPUR'
+
+# the use case 2 grid rows of est_grid_wide, est_grid_fs16 and est_grid_fs64, with the
+# register reset values unless ARGS gives other settings
+UC2_CASES := \
+  "wide_02_40 --noise 0.02,0.40" "wide_02_20 --noise 0.02,0.20" \
+  "wide_20_40 --noise 0.20,0.40" "wide_10_30 --noise 0.10,0.30" \
+  "fs16_05 --noise 0.01875,0.08125" "fs16_10 --noise 0.06875,0.13125" \
+  "fs16_20 --noise 0.16875,0.23125" "fs16_30 --noise 0.26875,0.33125" \
+  "fs16_37 --noise 0.33875,0.40125" \
+  "fs64_05 --noise 0.0421875,0.0578125" "fs64_10 --noise 0.0921875,0.1078125" \
+  "fs64_20 --noise 0.1921875,0.2078125" "fs64_30 --noise 0.2921875,0.3078125" \
+  "fs64_37 --noise 0.3621875,0.3778125"
+ARGS ?=
+UC2_JOBS ?= 2
+
+.PHONY: uc2
+uc2: $(BUILD_DIR)/closed_loop
+	@mkdir -p $(BUILD_DIR)/uc2
+	@printf '%s\n' $(UC2_CASES) | xargs -P $(UC2_JOBS) -I{} sh -c 'set -- {}; n=$$1; shift; \
+	  $(BUILD_DIR)/closed_loop --name $$n --seed $(SEED) --out $(BUILD_DIR)/uc2 \
+	  --spur $(ROOT)/dv/scripts/spur.py "$$@" $(ARGS) > $(BUILD_DIR)/uc2/$$n.log 2>&1'
+	@cat $(BUILD_DIR)/uc2/*.log | grep '^SPUR'

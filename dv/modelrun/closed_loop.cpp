@@ -38,7 +38,7 @@ struct Options {
   double pulse = 0.0;  // tone added on 24 words in every 128
   double pulse_amp = 0.0;
   uint64_t samples = uint64_t{1} << 24;
-  uint64_t completion = 0;  // 0 keeps the model's 4,160
+  uint64_t completion = 0;  // 0 keeps the model's 2,112
   int kg_cold = -1, ks_cold = -1, n_cold = -1, kg = -1, ks = -1, ko = -1;
   int est_log2 = -1, est_cold_log2 = -1, floor_log2 = -1, hold_log2 = -1;
   bool trace = false;

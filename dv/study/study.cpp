@@ -242,19 +242,19 @@ std::vector<Case> grid(const std::vector<Build>& builds, const std::vector<uint6
   return cases;
 }
 
-// the block's values
+// the values chosen at one block per 1,024 word slots
 sp::Config chosen() {
   sp::Config c;
   c.mask = 2;
   c.floor_log2 = 16;
   c.hold_th = 1.0 / 64;
   c.mirror_hold = false;
-  c.slot = 2048;
-  c.est_log2 = 4;
-  c.est_cold_log2 = 4;
-  c.cold_epochs = 6;
+  c.slot = 1024;
+  c.est_log2 = 5;
+  c.est_cold_log2 = 5;
+  c.cold_epochs = 4;
   c.kg_cold = c.ks_cold = 0;
-  c.kg = c.ks = 1;
+  c.kg = c.ks = 2;
   c.ko = 8;
   c.ko_ramp = true;
   c.window = sp::kBlackmanHarris;
@@ -269,16 +269,15 @@ std::vector<Candidate> candidates(const std::string& set) {
   sp::Config c;
   if (set == "chosen") return out;
   if (set == "compare") {
-    // a hold on coherent mirror bins, the faster block rate and the fixed offset step
+    // a hold on coherent mirror bins, the block rate of release 1.1 and the fixed offset step
     c = base;
     c.mirror_hold = true;
     add("mirror", c);
     c = base;
-    c.slot = 1024;
-    c.est_log2 = 5;
-    c.est_cold_log2 = 5;
-    c.cold_epochs = 4;
-    add("slot1024", c);
+    c.slot = 2048;
+    c.pass = 2040;
+    c.form = 6000;
+    add("slot2048", c);
     c = base;
     c.ko = 4;
     c.ko_ramp = false;
@@ -304,21 +303,25 @@ std::vector<Candidate> candidates(const std::string& set) {
     add("phase0", c);
     return out;
   }
-  if (set == "tracking") {
-    // est, est_cold, cold epochs, cold step, tracking step, slot
-    const int plans[][6] = {{7, 5, 4, 0, 1, 2048}, {4, 4, 6, 0, 1, 2048}, {4, 4, 6, 0, 1, 1024},
-                            {6, 5, 4, 0, 1, 1024}, {5, 4, 6, 0, 1, 1024}, {5, 5, 4, 1, 1, 1024},
-                            {5, 5, 4, 0, 0, 1024}, {5, 5, 4, 0, 2, 1024}};
+  if (set == "tracking" || set == "steps") {
+    // against the chosen values: est, est_cold, cold epochs, cold step, tracking gain step,
+    // tracking skew step
+    const std::vector<std::vector<int>> plans =
+        set == "tracking"
+            ? std::vector<std::vector<int>>{{4, 4, 6, 0, 1, 1}, {5, 5, 4, 0, 1, 1}, {4, 4, 6, 0, 2, 2},
+                                            {6, 5, 4, 0, 2, 2}}
+            : std::vector<std::vector<int>>{{6, 5, 4, 0, 2, 2}, {5, 5, 6, 0, 2, 2}, {5, 5, 4, 0, 3, 3},
+                                            {6, 6, 4, 0, 2, 2}, {5, 5, 4, 0, 2, 3}};
     for (const auto& p : plans) {
       c = base;
       c.est_log2 = p[0];
       c.est_cold_log2 = p[1];
       c.cold_epochs = p[2];
       c.kg_cold = c.ks_cold = p[3];
-      c.kg = c.ks = p[4];
-      c.slot = p[5];
+      c.kg = p[4];
+      c.ks = p[5];
       add("e" + std::to_string(p[0]) + "c" + std::to_string(p[1]) + "n" + std::to_string(p[2]) + "k" +
-              std::to_string(p[3]) + std::to_string(p[4]) + (p[5] == 1024 ? "r" : ""),
+              std::to_string(p[3]) + std::to_string(p[4]) + std::to_string(p[5]),
           c);
     }
     return out;

@@ -61,6 +61,10 @@ void fft(cplx* x) {
 
 }  // namespace
 
+int pass_slots(int num_ch) { return 523 - 5 * num_ch; }
+
+int form_slots(int num_ch) { return 6 + (256 - 5 * num_ch / 2) + (256 / num_ch - 2) * (1 + 17 * num_ch / 4); }
+
 double diff_response(int diff_taps, double f) {
   const int half = (diff_taps - 1) / 2;
   double sum = 0.0;
@@ -165,8 +169,11 @@ Loop::Loop(const Config& cfg) : cfg_(cfg) {
     h_[k] = std::ldexp(tic_diff_coef(cfg.diff_taps, k), -TIC_DIFF_H_FRAC);
   scale_ = std::ldexp(1.0, 13 - cfg.data_w);
   window_words_ = (uint64_t{1} << cfg.win_log2) * cfg.num_ch / kLanes;
-  verdict_delay_ = uint64_t{256} * cfg.num_ch / kLanes;
+  // verdict in the word slot 18 NUM_CH + 19 after its window ends, as tic_stats sees it
+  verdict_delay_ = uint64_t{18} * cfg.num_ch + 19;
   next_slot_ = cfg.slot_phase;
+  pass_len_ = cfg.pass > 0 ? cfg.pass : pass_slots(cfg.num_ch);
+  form_len_ = cfg.form > 0 ? cfg.form : form_slots(cfg.num_ch);
 
   // periodic windows
   taper_.resize(kBlock);
@@ -281,11 +288,17 @@ void Loop::capture(uint64_t time, uint64_t first_sample) {
 
   Block blk;
   blk.capture = time;
-  blk.complete = time + 2 * static_cast<uint64_t>(cfg_.slot);
+  blk.complete = time + 2 * static_cast<uint64_t>(cfg_.slot) + 64;
   blk.weighted = have_r_;
-  blk.power.resize(kBlock);
   double power[kBlock];
-  for (int f = 0; f < kBlock; ++f) power[f] = blk.power[f] = std::norm(y[f]);
+  for (int f = 0; f < kBlock; ++f) power[f] = std::norm(y[f]);
+
+  // P takes the block once its pass is over
+  PowerAdd add;
+  add.pass_start = time + static_cast<uint64_t>(cfg_.slot);
+  add.pass_end = add.pass_start + pass_len_;
+  add.power.assign(power, power + kBlock);
+  power_adds_.push_back(std::move(add));
 
   const int nc = cfg_.num_ch;
   for (int k = 1; k <= nc / 2; ++k) {
@@ -350,8 +363,7 @@ void Loop::verdict(uint64_t time) {
       continue;
     }
     ++counts_.used;
-    ++epoch_blocks_;
-    for (int f = 0; f < kBlock; ++f) power_[f] += blk.power[f];
+    if (epoch_ > 0) ++epoch_blocks_;
     for (int k = 1; k <= nc / 2; ++k) {
       u_[k] += blk.u[k];
       v_[k] += blk.v[k];
@@ -387,14 +399,30 @@ void Loop::verdict(uint64_t time) {
   // epoch end
   const bool cold = epoch_ <= static_cast<uint64_t>(cfg_.cold_epochs);
   const int target_log2 = epoch_ == 0 ? cfg_.first_log2 : cold ? cfg_.est_cold_log2 : cfg_.est_log2;
+  uint64_t counted = epoch_blocks_;
+  if (epoch_ == 0) {
+    counted = 0;
+    for (const PowerAdd& a : power_adds_) counted += a.pass_end <= time;
+  }
   bool moves = false;
-  if (epoch_blocks_ >= (uint64_t{1} << target_log2)) {
+  if (counted >= (uint64_t{1} << target_log2)) {
     ++counts_.epochs;
     if (epoch_ > 0) {
       solve(next, cold ? cfg_.kg_cold : cfg_.kg, cold ? cfg_.ks_cold : cfg_.ks);
       moves = held_mask_ != (1u << (nc / 2)) - 1;
       if (moves) ++counts_.updates;
     }
+
+    // no pass starts from here until the weights are formed, and forming waits for a pass
+    // that runs; P holds every block whose pass ran before forming
+    uint64_t form_start = time + 1;
+    std::vector<PowerAdd> later;
+    for (PowerAdd& a : power_adds_) {
+      if (a.pass_start >= time) continue;
+      form_start = std::max(form_start, a.pass_end);
+      for (int f = 0; f < kBlock; ++f) power_[f] += a.power[f];
+    }
+    power_adds_.clear();
 
     // weights of the next epoch, ready when the divider finishes
     double mean = 0.0;
@@ -407,9 +435,9 @@ void Loop::verdict(uint64_t time) {
     const double floor = std::ldexp(mean / std::max(bins, 1), -cfg_.floor_log2);
     for (int f = 0; f < kBlock; ++f) r_next_[f] = 1.0 / (power_[f] + floor);
     have_r_next_ = true;
-    r_time_ = time + cfg_.pause;
+    r_time_ = form_start + form_len_;
     pause_start_ = time;
-    pause_end_ = time + cfg_.pause;
+    pause_end_ = r_time_;
     valid_from_ = std::max(valid_from_, pause_end_);
 
     std::fill(power_.begin(), power_.end(), 0.0);

@@ -35,10 +35,12 @@ struct Config {
   // hold a mode whose mirror bins carry a coherent line
   bool mirror_hold = true;
 
-  // timeline in word clocks
-  int slot = 2048;
+  // timeline in word slots; a block completes 2 slot + 64 after its capture, its pass starts
+  // one slot after the capture, and 0 for pass or form takes the lengths of the estimator
+  int slot = 1024;
   int slot_phase = 512;
-  int pause = 10000;
+  int pass = 0;
+  int form = 0;
   int first_log2 = 4;
 
   // epochs and steps
@@ -100,7 +102,6 @@ class Loop {
     uint64_t capture = 0;
     uint64_t complete = 0;
     bool weighted = false;
-    std::vector<double> power;
     std::complex<double> u[kMaxCh / 2 + 1];
     std::complex<double> v[kMaxCh / 2 + 1];
     double s[kMaxCh / 2 + 1][3];
@@ -146,6 +147,15 @@ class Loop {
   uint64_t r_time_ = 0;
   uint64_t pause_start_ = 0;
   uint64_t pause_end_ = 0;
+  uint64_t pass_len_ = 0;
+  uint64_t form_len_ = 0;
+  // blocks whose pass has run and that P has not yet taken
+  struct PowerAdd {
+    uint64_t pass_start = 0;
+    uint64_t pass_end = 0;
+    std::vector<double> power;
+  };
+  std::vector<PowerAdd> power_adds_;
   uint64_t valid_from_ = 0;
   uint64_t next_slot_ = 0;
   std::vector<Block> flight_;
@@ -165,6 +175,10 @@ class Loop {
   double skew_est_[kMaxCh] = {};
   uint32_t held_mask_ = 0;
 };
+
+// lengths in word slots of the cross-spectral pass and of weight forming
+int pass_slots(int num_ch);
+int form_slots(int num_ch);
 
 // differentiator gain H(w) / w at f cycles per sample, taps of the table
 double diff_response(int diff_taps, double f);

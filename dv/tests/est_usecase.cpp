@@ -10,9 +10,9 @@ namespace tic {
 
 LoopCfg spec_loop_cfg(int data_w) {
   LoopCfg c;
-  c.ko = 8;
-  c.kg = 1;
-  c.ks = 1;
+  c.ko = kStepReset & 0xFu;
+  c.kg = (kStepReset >> 8) & 0xFu;
+  c.ks = (kStepReset >> 16) & 0xFu;
   c.kl = 0;
   c.conv_off = conv_off_reset(data_w);
   c.conv_gain = 32768;
@@ -83,8 +83,12 @@ uint64_t short_epoch_cycles(Tb& tb, int epochs, unsigned log2_blocks) {
   // 16 blocks, then per epoch the forming, its captures with room for a drop each, and their
   // completions, with a window of slack for each verdict
   const uint64_t window = tb.window_cycles(12);
-  const uint64_t first = 18 * 2048 + window;
-  const uint64_t epoch = (uint64_t{4} << log2_blocks) * 2048 / 2 + 4160 + 5000 + window;
+  const uint64_t period = 1024;
+  const uint64_t completion = SpectralPath(tb.num_ch()).completion_slots;
+  const uint64_t forming =
+      SpectralPath::pass_length(tb.num_ch()) + SpectralPath::form_length(tb.num_ch());
+  const uint64_t first = 18 * period + window;
+  const uint64_t epoch = (uint64_t{2} << log2_blocks) * period + completion + forming + window;
   return first + static_cast<uint64_t>(epochs) * epoch;
 }
 

@@ -16,7 +16,8 @@ constexpr double kDriftTarget = -66.0;
 // aggregate samples allowed for convergence
 constexpr uint64_t kConvergeWords = (uint64_t{1} << 24) / kLanes;
 
-// steps and thresholds of the loop engine's default table, CONV_OFF scaled to the input lsb
+// steps of the STEP reset value and thresholds of the loop engine's default table, CONV_OFF
+// scaled to the input lsb
 LoopCfg spec_loop_cfg(int data_w = 12);
 
 // the requirement's mismatch ranges
@@ -44,7 +45,7 @@ uint64_t loop_run_cycles(int num_ch, bool ends_epoch = false);
 // update within a few dozen windows, with N_COLD and CONV_EPOCHS as given
 void short_epochs(Tb& tb, unsigned log2_blocks, unsigned n_cold, unsigned conv_epochs);
 // cycles from a cold start to a few epochs of short_epochs(tb, log2_blocks, ...) at WIN_LOG2
-// 12: the first epoch takes 16 blocks, one per 2,048 word slots, then every epoch waits for
+// 12: the first epoch takes 16 blocks, one per 1,024 word slots, then every epoch waits for
 // weights
 uint64_t short_epoch_cycles(Tb& tb, int epochs, unsigned log2_blocks = 1);
 
