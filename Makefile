@@ -17,19 +17,31 @@ VERILATOR_PARAMS = -GNUM_CH=$(call param,1) -GDATA_W=$(call param,2) -GDIFF_TAPS
 SLANG_WARN := -Werror -Wunassigned-variable -Winferred-latch
 SLANG_PARAMS = -G NUM_CH=$(call param,1) -G DATA_W=$(call param,2) -G DIFF_TAPS=$(call param,3)
 
+# equalizer parameter sets as NUM_CH-IN_W-EQ_SHAPES-BASIS_TAPS
+EQ_CI_SETS := 8-16-3-15 4-10-2-7 16-16-3-23
+EQ_VERILATOR_PARAMS = -GNUM_CH=$(call param,1) -GIN_W=$(call param,2) \
+  -GEQ_SHAPES=$(call param,3) -GBASIS_TAPS=$(call param,4)
+EQ_SLANG_PARAMS = -G NUM_CH=$(call param,1) -G IN_W=$(call param,2) \
+  -G EQ_SHAPES=$(call param,3) -G BASIS_TAPS=$(call param,4)
+
 .SECONDARY:
 
-.PHONY: all lint lint-format lint-verible elab elab-illegal test coef sweep perf formal formal-full coverage mutants synth pnr gates gates-rtl gates-sim study clean
+.PHONY: all lint lint-format lint-verible elab elab-illegal test coef sweep perf formal formal-full coverage mutants synth synth-eq pnr gates gates-rtl gates-sim study eq-study clean
 
 all: lint elab test
 
 # lint
-lint: $(addprefix lint-set-,$(CI_SETS)) lint-format lint-verible
+lint: $(addprefix lint-set-,$(CI_SETS)) $(addprefix lint-eq-set-,$(EQ_CI_SETS)) lint-format lint-verible
 
 lint-set-%:
 	@mkdir -p $(INFRA_BUILD)/lint/$*
 	verilator --lint-only --quiet -Wall --Mdir $(INFRA_BUILD)/lint/$* -f rtl/tic.f --top-module tic_top $(VERILATOR_PARAMS)
 	slang -q $(SLANG_WARN) -f rtl/tic.f --top tic_top $(SLANG_PARAMS)
+
+lint-eq-set-%:
+	@mkdir -p $(INFRA_BUILD)/lint/eq-$*
+	verilator --lint-only --quiet -Wall --Mdir $(INFRA_BUILD)/lint/eq-$* -f rtl/tic_eq.f --top-module tic_eq_top $(EQ_VERILATOR_PARAMS)
+	slang -q $(SLANG_WARN) -f rtl/tic_eq.f --top tic_eq_top $(EQ_SLANG_PARAMS)
 
 lint-format:
 	@status=0; for f in $(RTL_SV); do \
@@ -40,7 +52,7 @@ lint-verible:
 	verible-verilog-lint --rules_config=scripts/verible.rules $(RTL_SV)
 
 # elaboration with latch, loop and driver checks
-elab: $(addprefix elab-set-,$(CI_SETS)) elab-illegal
+elab: $(addprefix elab-set-,$(CI_SETS)) elab-illegal $(addprefix elab-eq-set-,$(EQ_CI_SETS)) elab-eq-illegal
 
 # each parameter value outside the requirements must stop elaboration with its own message
 ILLEGAL := NUM_CH=6:NUM_CH NUM_CH=32:NUM_CH DATA_W=9:DATA_W DATA_W=15:DATA_W \
@@ -66,6 +78,28 @@ elab-set-%:
 	$(YOSYS) -q -l $(INFRA_BUILD)/elab/$*.log \
 	  -p 'read_slang -D SYNTHESIS -f rtl/tic.f $(MACRO_STUBS) --top tic_top $(SLANG_PARAMS); script scripts/elab.ys'
 
+EQ_ILLEGAL := NUM_CH=6:NUM_CH NUM_CH=32:NUM_CH IN_W=9:IN_W IN_W=17:IN_W \
+  EQ_SHAPES=1:EQ_SHAPES EQ_SHAPES=4:EQ_SHAPES \
+  BASIS_TAPS=5:BASIS_TAPS BASIS_TAPS=8:BASIS_TAPS BASIS_TAPS=25:BASIS_TAPS
+
+elab-eq-illegal:
+	@mkdir -p $(INFRA_BUILD)/elab
+	@for case in $(EQ_ILLEGAL); do \
+	  set=$${case%%:*}; name=$${case##*:}; log=$(INFRA_BUILD)/elab/eq-illegal-$$set.log; \
+	  if slang -q -f rtl/tic_eq.f --top tic_eq_top -G $$set > $$log 2>&1; then \
+	    echo "elab: tic_eq_top $$set elaborated"; exit 1; fi; \
+	  grep -q "encountered: $$name must be" $$log || \
+	    { echo "elab: tic_eq_top $$set stopped without the $$name message"; cat $$log; exit 1; }; \
+	  echo "elab: tic_eq_top $$set stopped: $$(grep -m1 -o "$$name must be.*" $$log)"; \
+	done
+
+# the same checks as scripts/elab.ys, whose top is the engine's
+elab-eq-set-%:
+	@mkdir -p $(INFRA_BUILD)/elab
+	slang -q $(SLANG_WARN) -D SYNTHESIS -f rtl/tic_eq.f --top tic_eq_top $(EQ_SLANG_PARAMS)
+	$(YOSYS) -q -l $(INFRA_BUILD)/elab/eq-$*.log \
+	  -p 'read_slang -D SYNTHESIS -f rtl/tic_eq.f --top tic_eq_top $(EQ_SLANG_PARAMS); hierarchy -check -top tic_eq_top; proc; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; flatten; opt_clean; check -assert'
+
 # tests
 test:
 	@mkdir -p $(INFRA_BUILD)/test
@@ -73,10 +107,15 @@ test:
 
 coef:
 	$(PYTHON) scripts/gen_diff_coef.py
+	$(PYTHON) scripts/gen_eq_basis.py
 
 # double-precision closed loop of the spectral gain and skew estimator on the block timeline
 study:
 	$(MAKE) -C dv/study run
+
+# double-precision closed loop of the equalizer's estimator and loop on the block timeline
+eq-study:
+	$(MAKE) -C dv/eq/study run BUILD_DIR=$(abspath $(or $(BUILD_DIR),build/eq-study))
 
 sweep: $(addprefix sweep-set-,$(SWEEP_SETS))
 
@@ -140,6 +179,19 @@ synth-set-%:
 	  SYN_NUM_CH=$(call param,1) SYN_DATA_W=$(call param,2) SYN_DIFF_TAPS=$(call param,3) \
 	  synth
 	bash syn/report.sh $(SYN_BUILD)/$* $*
+
+# the equalizer at its default build, and its solver alone until it is wired with the estimator
+EQ_SYN_SET := 8-16-3-15
+EQ_SYN_TOPS := tic_eq_top tic_eq_solve
+
+synth-eq: $(addprefix synth-eq-,$(EQ_SYN_TOPS))
+
+synth-eq-%:
+	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	env -u TMPDIR $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/eq.mk \
+	  WORK_HOME=$(CURDIR)/$(SYN_BUILD)/$*-$(EQ_SYN_SET) FLOW_VARIANT=$(EQ_SYN_SET) \
+	  EQ_TOP=$* EQ_PARAMS=$(EQ_SYN_SET) synth
+	bash syn/report.sh $(SYN_BUILD)/$*-$(EQ_SYN_SET) $(EQ_SYN_SET) $*
 
 pnr:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }

@@ -1,9 +1,12 @@
 [tasks]
-latency
-spacing
-swap
-swap_window
+latency : engine_top
+spacing : engine_top
+swap : engine_top
+swap_window : engine_top
 regs
+eq_latency : eq_top
+eq_swap : eq_top
+eq_swap_coef
 
 [options]
 mode prove
@@ -19,10 +22,18 @@ swap: read_slang -D FV_SWAP -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop 
 swap_window: read_slang -D FV_SWAP -D FV_WSTART_FREE -D SYNTHESIS -D FORMAL --blackboxed-module tic_loop --blackboxed-module tic_stats --blackboxed-module tic_qual --blackboxed-module tic_regs -f rtl/tic.f macro_stubs.sv -f formal/tic_fv.f formal/tic_fv_top.sv --top tic_fv_top
 regs: read_slang -D FORMAL -D SYNTHESIS rtl/tic_pkg.sv rtl/tic_regs.sv formal/tic_fv_regs.sv --top tic_fv_regs
 regs: prep -top tic_fv_regs
-~regs: hierarchy -top tic_fv_top
-~regs: cutpoint -blackbox
+engine_top: hierarchy -top tic_fv_top
+engine_top: cutpoint -blackbox
 swap_window: cutpoint w:u_dut.u_coef.wstart_r
-~regs: prep -top tic_fv_top
+engine_top: prep -top tic_fv_top
+eq_latency: read_slang -D FV_EQ_LATENCY -D SYNTHESIS -D FORMAL --blackboxed-module tic_eq_regs -f rtl/tic_eq.f formal/tic_fv_eq_latency.sv formal/tic_fv_eq_swap_coef.sv formal/tic_fv_eq_swap_apply.sv formal/tic_fv_eq_bind.sv formal/tic_fv_eq_top.sv --top tic_fv_eq_top
+eq_swap: read_slang -D FV_EQ_SWAP -D SYNTHESIS -D FORMAL --blackboxed-module tic_eq_regs --blackboxed-module tic_eq_basis -f rtl/tic_eq.f formal/tic_fv_eq_latency.sv formal/tic_fv_eq_swap_coef.sv formal/tic_fv_eq_swap_apply.sv formal/tic_fv_eq_bind.sv formal/tic_fv_eq_top.sv --top tic_fv_eq_top
+eq_swap_coef: read_slang -D FV_EQ_SWAP -D SYNTHESIS -D FORMAL rtl/tic_eq_pkg.sv rtl/tic_eq_coef.sv formal/tic_fv_eq_swap_coef.sv formal/tic_fv_eq_coef.sv --top tic_fv_eq_coef
+eq_swap_coef: hierarchy -top tic_fv_eq_coef
+eq_swap_coef: prep -top tic_fv_eq_coef
+eq_top: hierarchy -top tic_fv_eq_top
+eq_top: cutpoint -blackbox
+eq_top: prep -top tic_fv_eq_top
 memory_map
 
 [files]
@@ -36,3 +47,9 @@ formal/tic_fv_swap_diff.sv tic_fv_swap_diff.sv
 formal/tic_fv_bind.sv tic_fv_bind.sv
 formal/tic_fv_top.sv tic_fv_top.sv
 formal/tic_fv_regs.sv tic_fv_regs.sv
+formal/tic_fv_eq_latency.sv tic_fv_eq_latency.sv
+formal/tic_fv_eq_swap_coef.sv tic_fv_eq_swap_coef.sv
+formal/tic_fv_eq_swap_apply.sv tic_fv_eq_swap_apply.sv
+formal/tic_fv_eq_bind.sv tic_fv_eq_bind.sv
+formal/tic_fv_eq_top.sv tic_fv_eq_top.sv
+formal/tic_fv_eq_coef.sv tic_fv_eq_coef.sv
