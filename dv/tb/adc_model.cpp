@@ -119,20 +119,25 @@ void AdcModel::commit() {
   anchor();
 }
 
+std::complex<double> AdcModel::front_end_response(int c, double freq) const {
+  const double nominal = front_end_ > 0.0 ? front_end_ : pole_;
+  const double pole = nominal * (1.0 + channels_[c].bandwidth);
+  const std::complex<double> response = 1.0 / std::complex<double>(1.0, freq / pole);
+  if (front_end_ > 0.0) return response;
+  return response / (1.0 / std::complex<double>(1.0, freq / pole_));
+}
+
 void AdcModel::update_phasors() {
   phasor_.assign(tones_.size() * num_ch_, {});
   offset_now_.assign(num_ch_, 0.0);
   for (int c = 0; c < num_ch_; ++c) offset_now_[c] = channels_[c].offset_lsb;
   for (size_t k = 0; k < tones_.size(); ++k) {
     const ToneSrc& t = tones_[k];
-    const std::complex<double> nominal = 1.0 / std::complex<double>(1.0, t.freq / pole_);
     for (int c = 0; c < num_ch_; ++c) {
       const AdcChannel& ch = channels_[c];
-      const double pole = pole_ * (1.0 + ch.bandwidth);
-      const std::complex<double> response = 1.0 / std::complex<double>(1.0, t.freq / pole);
       const std::complex<double> delay = std::polar(1.0, kTwoPi * t.freq * ch.skew + t.phase);
       phasor_[k * num_ch_ + c] =
-          t.amplitude * full_scale_ * (1.0 + ch.gain) * (response / nominal) * delay;
+          t.amplitude * full_scale_ * (1.0 + ch.gain) * front_end_response(c, t.freq) * delay;
     }
   }
 }
@@ -148,6 +153,18 @@ double AdcModel::analog(uint64_t n) const {
     v += std::real(phasor_[k * num_ch_ + c] * rotation(tones_[k].freq, n));
   }
   return v;
+}
+
+void AdcModel::analog_block(uint64_t n, int count, double* out) const {
+  for (int i = 0; i < count; ++i) out[i] = channels_[(n + i) % num_ch_].offset_lsb;
+  for (size_t k = 0; k < tones_.size(); ++k) {
+    std::complex<double> rot = rotation(tones_[k].freq, n);
+    for (int i = 0; i < count; ++i) {
+      const int c = static_cast<int>((n + i) % num_ch_);
+      out[i] += std::real(phasor_[k * num_ch_ + c] * rot);
+      rot *= tones_[k].step;
+    }
+  }
 }
 
 void AdcModel::next_word(int32_t* codes, uint16_t* ovr) {

@@ -42,6 +42,12 @@ class AdcModel {
   const AdcChannel& channel(int c) const { return channels_[c]; }
   void set_thermal_noise(double rms_lsb) { noise_rms_ = rms_lsb; }
   void set_pole(double freq) { pole_ = freq; }
+  // first-order front end 1 / (1 + j f / (pole (1 + bandwidth))) on every sub-ADC, in fs, taken
+  // whole rather than relative to a nominal pole; 0 leaves the relative model above
+  void set_front_end(double pole) { front_end_ = pole; }
+  double front_end() const { return front_end_; }
+  // response of channel c at f cycles per sample, gain and skew excluded
+  std::complex<double> front_end_response(int c, double freq) const;
   void randomize_bandwidth(double spread);
   void randomize(double offset_lsb, double gain, double skew);
   void zero_mismatch();
@@ -53,6 +59,8 @@ class AdcModel {
   void next_word(int32_t* codes, uint16_t* ovr);
   // one analogue sample without noise, quantisation or clipping, in lsb
   double analog(uint64_t n) const;
+  // count consecutive analogue samples from n, as analog() gives them
+  void analog_block(uint64_t n, int count, double* out) const;
 
   double uniform();
   double gaussian();
@@ -76,6 +84,7 @@ class AdcModel {
   int32_t code_max_;
   double noise_rms_ = 0.5;
   double pole_ = 1.5;
+  double front_end_ = 0.0;
   uint64_t sample_ = 0;
   uint64_t rng_[4];
   bool spare_valid_ = false;
