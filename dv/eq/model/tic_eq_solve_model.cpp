@@ -121,7 +121,7 @@ SolveResult eq_solve(int num_ch, int shapes, const std::vector<ModeSums>& sums,
       v[p] = sat(rnd(wide(m.u[p]), s[p] + nu), kSolveW);
     }
     for (int p = 0; p < r_orders; ++p)
-      for (int q = 0; q < p; ++q) t[p][q] = conj(t[q][p]);
+      for (int q = 0; q < p; ++q) t[p][q] = CWide{t[q][p].re, sat(-t[q][p].im, kSolveW)};
 
     // factorisation
     std::array<std::array<CWide, kMaxOrders>, kMaxOrders> e{};

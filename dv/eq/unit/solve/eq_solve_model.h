@@ -1,5 +1,5 @@
-#ifndef TIC_EQ_SOLVE_MODEL_H
-#define TIC_EQ_SOLVE_MODEL_H
+#ifndef TIC_EQ_SOLVE_UNIT_MODEL_H
+#define TIC_EQ_SOLVE_UNIT_MODEL_H
 
 #include <array>
 #include <cstdint>
