@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
 
 #include "tic_diff_coef.h"
 #include "tic_eq_basis_coef.h"
@@ -78,6 +79,29 @@ void ldl_solve(int n, cplx s[kMaxOrders][kMaxOrders], cplx* u, double* pivot_rat
     u[i] = y[i];
     for (int k = i + 1; k < n; ++k) u[i] -= std::conj(l[k][i]) * u[k];
   }
+}
+
+// a x = b by Gaussian elimination with partial pivoting, for nb right-hand sides in b[i][0 .. nb)
+constexpr int kMaxSys = kMaxOrders + 1;
+void gauss_solve(int n, cplx a[kMaxSys][kMaxSys], int nb, cplx b[kMaxSys][kMaxSys]) {
+  for (int i = 0; i < n; ++i) {
+    int piv = i;
+    for (int j = i + 1; j < n; ++j)
+      if (std::abs(a[j][i]) > std::abs(a[piv][i])) piv = j;
+    for (int c = 0; c < n; ++c) std::swap(a[i][c], a[piv][c]);
+    for (int c = 0; c < nb; ++c) std::swap(b[i][c], b[piv][c]);
+    for (int j = i + 1; j < n; ++j) {
+      const cplx f = a[j][i] / a[i][i];
+      for (int c = i; c < n; ++c) a[j][c] -= f * a[i][c];
+      for (int c = 0; c < nb; ++c) b[j][c] -= f * b[i][c];
+    }
+  }
+  for (int c = 0; c < nb; ++c)
+    for (int i = n - 1; i >= 0; --i) {
+      cplx v = b[i][c];
+      for (int j = i + 1; j < n; ++j) v -= a[i][j] * b[j][c];
+      b[i][c] = v / a[i][i];
+    }
 }
 
 // eigenvalues of a Hermitian matrix by cyclic Jacobi on its real 2n x 2n form
@@ -266,7 +290,7 @@ double image_dbfs(int num_ch, const cplx* resp, double amp) {
 Loop::Loop(const Basis& basis, const Settings& s, int in_w, const Engine& engine)
     : b_(basis), s_(s), in_w_(in_w), engine_(engine) {
   modes_ = b_.num_ch / 2;
-  width_ = s_.sums == kExact ? b_.orders : 2 * s_.bands;
+  width_ = s_.sums == kExact ? b_.orders : s_.sums == kBins ? kBlock : 2 * s_.bands;
   taper_.resize(kBlock);
   for (int n = 0; n < kBlock; ++n) {
     const double x = 2.0 * kPi * n / kBlock;
@@ -304,6 +328,7 @@ Loop::Loop(const Basis& basis, const Settings& s, int in_w, const Engine& engine
       tie_[i + 2] = v / a[i][i];
     }
   }
+  pole_ = s_.pole_init;
   r_.assign(kBlock, 0.0);
   r_next_.assign(kBlock, 0.0);
   power_.assign(kBlock, 0.0);
@@ -376,6 +401,8 @@ void Loop::block_sums(const Capture& cap, Block& blk) {
       const cplx rc = r_[g] * y[g] * std::conj(y[f]);
       if (s_.sums == kExact) {
         for (int p = 0; p < b_.orders; ++p) u[p] += rc * std::conj(b_.phi[p][f]);
+      } else if (s_.sums == kBins) {
+        u[f] += rc;
       } else {
         const double nu = nu_of(f);
         const int band = std::min(s_.bands - 1, static_cast<int>((nu + kHalf) * s_.bands / kBlock));
@@ -388,6 +415,8 @@ void Loop::block_sums(const Capture& cap, Block& blk) {
 
 void Loop::slot(uint64_t i, const Capture& cap) {
   const uint64_t t = i * kSlotWords;
+  if (ovr_slots_.size() <= i) ovr_slots_.resize(i + 1, false);
+  ovr_slots_[i] = cap.ovr;
   complete_until(t);
   if (commit_pending_ && t >= commit_time_) {
     active_ = pending_;
@@ -434,7 +463,14 @@ void Loop::complete_until(uint64_t t) {
       std::fill(sums_.begin(), sums_.end(), 0.0);
       used_ = 0;
     }
-    if (!blk.word_ok) {
+    const uint64_t at = blk.capture / kSlotWords;
+    bool near = false;
+    for (int d = 1; d <= s_.ovr_guard; ++d) {
+      near = near || (at >= uint64_t(d) && ovr_slots_[at - d]);
+      near = near || (at + d < ovr_slots_.size() && ovr_slots_[at + d]);
+    }
+    if (ovr_slots_[at] || near) epoch_ovr_ = true;
+    if (!blk.word_ok || near) {
       ++stats_.dropped;
       continue;
     }
@@ -510,6 +546,8 @@ void Loop::epoch_end(uint64_t t) {
   if (epoch_ > 0) {
     if (lines()) {
       ++stats_.line_holds;
+    } else if (s_.ovr_hold && epoch_ovr_) {
+      ++stats_.ovr_holds;
     } else {
       Coefs next = state_;
       solve(next, updates_ < static_cast<uint64_t>(s_.n_cold));
@@ -532,7 +570,9 @@ void Loop::epoch_end(uint64_t t) {
   power_blocks_ = 0;
   std::fill(sums_.begin(), sums_.end(), 0.0);
   used_ = 0;
+  epoch_ovr_ = false;
   ++epoch_;
+  stats_.pole = pole_;
 }
 
 void Loop::solve(Coefs& next, bool cold) {
@@ -541,6 +581,47 @@ void Loop::solve(Coefs& next, bool cold) {
   const int spacing = kBlock / nc;
   cplx a[kMaxCh / 2 + 1][kMaxOrders] = {};
   const double ratio = s_.count_ratio && power_blocks_ > 0 ? double(used_) / double(power_blocks_) : 1.0;
+  // the active set as modes on the scale of phi and its response per mode and bin
+  std::vector<std::vector<cplx>> now_all(nc, std::vector<cplx>(kMaxOrders, 0.0));
+  std::vector<std::vector<cplx>> held(nc, std::vector<cplx>(kBlock, 0.0));
+  const bool open_fit = s_.fit == kFitPole || s_.fit == kFitShapes;
+  if (s_.fit != kFitBasis) {
+    for (int k = 0; k < nc; ++k)
+      for (int p = 0; p < n; ++p) {
+        for (int m = 0; m < nc; ++m)
+          now_all[k][p] += active_.c[m][p] * std::ldexp(1.0, -b_.scale[p]) * std::polar(1.0, -2.0 * kPi * k * m / nc);
+        now_all[k][p] /= double(nc);
+      }
+    for (int k = 0; k < nc; ++k)
+      for (int f = 0; f < kBlock; ++f)
+        for (int p = 0; p < n; ++p) held[k][f] += now_all[k][p] * b_.phi[p][f];
+  }
+  std::vector<std::vector<cplx>> theta_all(modes_ + 1, std::vector<cplx>(kMaxSys, 0.0));
+  const int nt_all = targets();
+  // the fitted model of mode j at a bin, modes above M/2 from their conjugates
+  auto model = [&](int j, int bin) {
+    const double nu = nu_of(bin);
+    cplx v = 0.0;
+    cplx d;
+    cplx t;
+    const bool low = j <= modes_;
+    for (int i = 0; i < nt_all; ++i) {
+      target(i, low ? nu : -nu, &t, &d);
+      v += theta_all[low ? j : nc - j][i] * t;
+    }
+    return low ? v : std::conj(v);
+  };
+  // the second pass takes the other modes' images from the first pass's model rather than the set
+  std::vector<std::vector<cplx>> images = held;
+  double pole_num = 0.0;
+  double pole_den = 0.0;
+  const int passes = open_fit && s_.cross ? s_.passes : 1;
+  for (int pass = 0; pass < passes; ++pass) {
+  if (pass > 0)
+    for (int j = 1; j < nc; ++j)
+      for (int f = 0; f < kBlock; ++f) images[j][f] = model(j, f);
+  pole_num = 0.0;
+  pole_den = 0.0;
   for (int k = 1; k <= modes_; ++k) {
     cplx s[kMaxOrders][kMaxOrders] = {};
     for (int f = 0; f < kBlock; ++f) {
@@ -557,6 +638,11 @@ void Loop::solve(Coefs& next, bool cold) {
     const cplx* sum = &sums_[static_cast<size_t>(k) * width_];
     if (s_.sums == kExact) {
       for (int p = 0; p < n; ++p) u[p] = sum[p];
+    } else if (s_.sums == kBins) {
+      for (int p = 0; p < n; ++p) {
+        u[p] = 0.0;
+        for (int f = 0; f < kBlock; ++f) u[p] += std::conj(b_.phi[p][f]) * sum[f];
+      }
     } else {
       for (int p = 0; p < n; ++p) {
         u[p] = 0.0;
@@ -570,9 +656,162 @@ void Loop::solve(Coefs& next, bool cold) {
         }
       }
     }
+    if (s_.fit == kFitWls && s_.sums == kBins) {
+      // both lines of every pair: C = A(f) P(f) + A(-g) P(g), weighted by r(f) r(g)
+      for (int p = 0; p < n; ++p) {
+        u[p] = 0.0;
+        for (int q = 0; q < n; ++q) s[p][q] = 0.0;
+      }
+      for (int f = 0; f < kBlock; ++f) {
+        const int g = (f + k * spacing) % kBlock;
+        if (masked_[f] || masked_[g]) continue;
+        const int mirror = wrap(-g, kBlock);
+        const double v = r_[f] * r_[g];
+        cplx model[kMaxOrders];
+        for (int p = 0; p < n; ++p) model[p] = b_.phi[p][f] * power_[f] + b_.phi[p][mirror] * power_[g];
+        for (int p = 0; p < n; ++p) {
+          u[p] += v * std::conj(model[p]) * sum[f] / r_[g];
+          for (int q = 0; q < n; ++q) s[p][q] += v * ratio * std::conj(model[p]) * model[q];
+        }
+      }
+    }
+
     bool empty = false;
     for (int p = 0; p < n; ++p) empty = empty || s[p][p].real() <= 0.0;
     if (empty) continue;
+
+    if (s_.fit != kFitBasis && s_.fit != kFitWls) {
+      // the set that measured the sums, as modes on the scale of phi
+      cplx now[kMaxOrders];
+      for (int p = 0; p < n; ++p) {
+        now[p] = 0.0;
+        for (int m = 0; m < nc; ++m)
+          now[p] += active_.c[m][p] * std::ldexp(1.0, -b_.scale[p]) * std::polar(1.0, -2.0 * kPi * k * m / nc);
+        now[p] /= double(nc);
+      }
+      cplx want[kMaxOrders];
+      if (s_.fit == kFitBandLs) {
+        // open-loop response per band from the weighted band sums, then the basis over the bands that see it
+        const int nb = s_.bands;
+        std::vector<double> wb(nb, 0.0);
+        std::vector<cplx> eb(nb, 0.0);
+        std::vector<std::vector<cplx>> pb(nb, std::vector<cplx>(n, 0.0));
+        for (int f = 0; f < kBlock; ++f) {
+          const int g = (f + k * spacing) % kBlock;
+          if (masked_[f] || masked_[g]) continue;
+          const double w = r_[g] * power_[f] * ratio;
+          const int band = std::min(nb - 1, static_cast<int>((nu_of(f) + kHalf) * nb / kBlock));
+          wb[band] += w;
+          for (int p = 0; p < n; ++p) pb[band][p] += w * b_.phi[p][f];
+        }
+        const double top = *std::max_element(wb.begin(), wb.end());
+        cplx g2[kMaxSys][kMaxSys] = {};
+        cplx h2[kMaxSys][kMaxSys] = {};
+        for (int band = 0; band < nb; ++band) {
+          if (wb[band] <= top * std::ldexp(1.0, -s_.band_log2)) continue;
+          cplx e = sum[2 * band];
+          for (int p = 0; p < n; ++p) e += pb[band][p] * now[p];
+          e /= wb[band];
+          for (int p = 0; p < n; ++p) {
+            const cplx ph = pb[band][p] / wb[band];
+            for (int q = 0; q < n; ++q) g2[p][q] += std::conj(ph) * pb[band][q] / wb[band];
+            h2[p][0] += std::conj(ph) * e;
+          }
+        }
+        for (int p = 0; p < n; ++p) g2[p][p] *= 1.0 + std::ldexp(1.0, -s_.ridge);
+        gauss_solve(n, g2, 1, h2);
+        for (int p = 0; p < n; ++p) want[p] = h2[p][0];
+      } else {
+        // the targets fitted to the open-loop sums, then projected onto the basis over the band
+        const int nt = targets();
+        std::vector<std::vector<cplx>> tv(nt, std::vector<cplx>(kBlock));
+        for (int i = 0; i < nt; ++i)
+          for (int f = 0; f < kBlock; ++f) {
+            cplx d;
+            target(i, nu_of(f), &tv[i][f], &d);
+          }
+        cplx tt[kMaxSys][kMaxSys] = {};
+        cplx ut[kMaxSys][kMaxSys] = {};
+        for (int f = 0; f < kBlock; ++f) {
+          const int g = (f + k * spacing) % kBlock;
+          if (masked_[f] || masked_[g]) continue;
+          const double w = r_[g] * power_[f] * ratio;
+          for (int i = 0; i < nt; ++i) {
+            for (int j = 0; j < nt; ++j) tt[i][j] += w * std::conj(tv[i][f]) * tv[j][f];
+            // the active correction, and its action on the other modes' images when cross is on
+            cplx known = held[k][f];
+            if (s_.cross)
+              for (int j = 1; j < nc; ++j)
+                if (j != k) known += held[wrap(k - j, nc)][(f + j * spacing) % kBlock] * images[j][f];
+            ut[i][0] += w * std::conj(tv[i][f]) * known;
+          }
+        }
+        for (int i = 0; i < nt && s_.sums == kBins; ++i)
+          for (int f = 0; f < kBlock; ++f) ut[i][0] += std::conj(tv[i][f]) * sum[f];
+        for (int i = 0; i < nt && s_.sums != kBins; ++i)
+          for (int band = 0; band < s_.bands; ++band) {
+            const double centre = -kHalf + (band + 0.5) * kBlock / s_.bands;
+            cplx value;
+            cplx slope;
+            target(i, centre, &value, &slope);
+            ut[i][0] += std::conj(value) * sum[2 * band];
+            if (s_.sums == kBands) ut[i][0] += std::conj(slope) * (sum[2 * band + 1] - centre * sum[2 * band]);
+          }
+        if (nt <= kMaxOrders) {
+          cplx te[kMaxOrders][kMaxOrders] = {};
+          cplx ts[kMaxOrders][kMaxOrders] = {};
+          for (int i = 0; i < nt; ++i)
+            for (int j = 0; j < nt; ++j) {
+              te[i][j] = tt[i][j];
+              ts[i][j] = tt[i][j] / std::sqrt(tt[i][i].real() * tt[j][j].real());
+            }
+          double lo = 0.0;
+          double hi = 0.0;
+          hermitian_eigen(nt, te, &lo, &hi);
+          stats_.cond = std::max(stats_.cond, hi / std::max(lo, 1e-300));
+          hermitian_eigen(nt, ts, &lo, &hi);
+          stats_.cond_scaled = std::max(stats_.cond_scaled, hi / std::max(lo, 1e-300));
+        }
+        for (int i = 0; i < nt; ++i) tt[i][i] *= 1.0 + std::ldexp(1.0, -s_.ridge);
+        if (nt <= kMaxOrders) {
+          cplx tl[kMaxOrders][kMaxOrders] = {};
+          cplx ul[kMaxOrders] = {};
+          for (int i = 0; i < nt; ++i)
+            for (int j = 0; j < nt; ++j) tl[i][j] = tt[i][j];
+          double pivot = 1.0;
+          ldl_solve(nt, tl, ul, &pivot);
+          stats_.pivot = std::min(stats_.pivot, pivot);
+        }
+        cplx theta[kMaxSys];
+        const bool split = s_.fit == kFitPole && s_.pole_track && !s_.pole_slope;
+        if (split) {
+          // the pole from the four-target fit, the set from the three-target fit
+          cplx t3[kMaxSys][kMaxSys] = {};
+          cplx u3[kMaxSys][kMaxSys] = {};
+          for (int i = 0; i < 3; ++i) {
+            for (int j = 0; j < 3; ++j) t3[i][j] = tt[i][j];
+            u3[i][0] = ut[i][0];
+          }
+          gauss_solve(3, t3, 1, u3);
+          gauss_solve(nt, tt, 1, ut);
+          pole_num += (k == modes_ && nc % 2 == 0 ? 1.0 : 2.0) * (std::conj(ut[2][0]) * ut[3][0]).real();
+          pole_den += (k == modes_ && nc % 2 == 0 ? 1.0 : 2.0) * std::norm(ut[2][0]);
+          for (int i = 0; i < 3; ++i) theta[i] = u3[i][0];
+          for (int i = 3; i < nt; ++i) theta[i] = 0.0;
+        } else {
+          gauss_solve(nt, tt, 1, ut);
+          for (int i = 0; i < nt; ++i) theta[i] = ut[i][0];
+          if (s_.fit == kFitPole && s_.pole_track) {
+            pole_num += (k == modes_ ? 1.0 : 2.0) * (std::conj(theta[2]) * theta[3]).real();
+            pole_den += (k == modes_ ? 1.0 : 2.0) * std::norm(theta[2]);
+          }
+        }
+        for (int i = 0; i < nt; ++i) theta_all[k][i] = theta[i];
+        continue;
+      }
+      for (int p = 0; p < n; ++p) a[k][p] = want[p] - now[p];
+      continue;
+    }
 
     double lo = 0.0;
     double hi = 0.0;
@@ -611,6 +850,45 @@ void Loop::solve(Coefs& next, bool cold) {
     stats_.pivot = std::min(stats_.pivot, pivot);
     for (int p = 0; p < n; ++p) a[k][p] = u[p];
   }
+  }
+
+  // the fitted model projected onto the basis over the band, less the active set's action on the
+  // model's images in the other modes
+  if (open_fit) {
+    std::vector<int> grid;
+    for (int bin = 0; bin < kBlock; bin += s_.proj_stride) {
+      const double f = std::fabs(nu_of(bin)) / kBlock;
+      if (f >= s_.proj_lo && f <= s_.proj_hi) grid.push_back(bin);
+    }
+    cplx g0[kMaxSys][kMaxSys] = {};
+    for (int bin : grid)
+      for (int p = 0; p < n; ++p)
+        for (int q = 0; q < n; ++q) g0[p][q] += std::conj(b_.phi[p][bin]) * b_.phi[q][bin];
+    std::vector<std::vector<cplx>> em(nc, std::vector<cplx>(kBlock, 0.0));
+    for (int j = 1; j < nc; ++j)
+      for (int bin : grid) em[j][bin] = model(j, bin);
+    for (int k = 1; k <= modes_; ++k) {
+      cplx g[kMaxSys][kMaxSys];
+      cplx h[kMaxSys][kMaxSys] = {};
+      for (int p = 0; p < n; ++p)
+        for (int q = 0; q < n; ++q) g[p][q] = g0[p][q];
+      for (int bin : grid) {
+        cplx want = em[k][bin];
+        if (s_.cross)
+          for (int j = 1; j < nc; ++j)
+            if (j != k) want -= held[wrap(k - j, nc)][(bin + j * spacing) % kBlock] * em[j][bin];
+        for (int p = 0; p < n; ++p) h[p][0] += std::conj(b_.phi[p][bin]) * want;
+      }
+      gauss_solve(n, g, 1, h);
+      for (int p = 0; p < n; ++p) a[k][p] = h[p][0] - now_all[k][p];
+    }
+  }
+
+  // the tracked pole moves by its relative offset seen through the pole derivative
+  if (s_.fit == kFitPole && s_.pole_track && pole_den > 0.0) {
+    const double rel = std::clamp(pole_num / pole_den, -0.25, 0.25);
+    pole_ = std::clamp(pole_ * (1.0 + std::ldexp(rel, -s_.pole_step)), 0.4, 4.0);
+  }
 
   // channel errors from the modes, mode 0 left out, then step, leakage, clamp and mean
   for (int p = 0; p < n; ++p) {
@@ -632,6 +910,90 @@ void Loop::solve(Coefs& next, bool cold) {
     }
     for (int m = 0; m < nc; ++m) next.c[m][p] -= mean / nc;
   }
+}
+
+int Loop::targets() const {
+  if (s_.fit == kFitShapes) return b_.orders;
+  return s_.pole_track || s_.pole_slope ? 4 : 3;
+}
+
+// target i at signed bin nu: gain, exact delay, the one-pole shape and its log-pole derivative, or the
+// exact shapes at the basis poles
+void Loop::target(int i, double nu, cplx* value, cplx* derivative) const {
+  const double f = nu / kBlock;
+  const cplx j(0.0, 1.0);
+  if (i == 0) {
+    *value = 1.0;
+    *derivative = 0.0;
+    return;
+  }
+  if (i == 1) {
+    *value = j * 2.0 * kPi * f;
+    *derivative = j * 2.0 * kPi / double(kBlock);
+    return;
+  }
+  double pole = pole_;
+  if (s_.fit == kFitShapes) pole = tic_eq_basis_pole(tic_eq_basis_filter(b_.shapes, i));
+  const cplx d = pole + j * f;
+  if (s_.fit == kFitShapes || i == 2) {
+    *value = j * f / d;
+    *derivative = j * pole / (d * d) / double(kBlock);
+    return;
+  }
+  *value = -j * f * pole / (d * d);
+  *derivative = pole * (-j / (d * d) - 2.0 * f / (d * d * d)) / double(kBlock);
+}
+
+Coefs Loop::fixed_point(Coefs c, const std::function<void(const Coefs&, std::vector<cplx>&)>& modes,
+                        int iterations) const {
+  Loop lp = *this;
+  const int step = std::getenv("STUDY_FP_STEP") ? std::atoi(std::getenv("STUDY_FP_STEP")) : 0;
+  for (int p = 0; p < kMaxOrders; ++p) lp.s_.k_track[p] = step;
+  lp.s_.leak = 0;
+  const int nc = b_.num_ch;
+  const int spacing = kBlock / nc;
+  std::vector<cplx> a(static_cast<size_t>(kBlock) * kMaxCh);
+  // oracle: flat weights and the direct term alone, a fit over the whole input band
+  const bool oracle = std::getenv("STUDY_FP_ORACLE") != nullptr;
+  const bool direct = oracle || std::getenv("STUDY_FP_DIRECT") != nullptr;
+  if (oracle)
+    for (int f = 0; f < kBlock; ++f) lp.r_[f] = masked_[f] ? 0.0 : 1.0;
+  for (int it = 0; it < iterations; ++it) {
+    modes(c, a);
+    lp.power_ = last_power_;
+    lp.power_blocks_ = 1;
+    lp.used_ = 1;
+    std::fill(lp.sums_.begin(), lp.sums_.end(), 0.0);
+    for (int k = 1; k <= modes_; ++k) {
+      cplx* u = &lp.sums_[static_cast<size_t>(k) * width_];
+      for (int f = 0; f < kBlock; ++f) {
+        const int g = (f + k * spacing) % kBlock;
+        if (masked_[f] || masked_[g]) continue;
+        // every pair of lines that lands on f and g
+        cplx sum = 0.0;
+        for (int i = 0; i < (direct ? 1 : nc); ++i) {
+          const int v = wrap(f - i * spacing, kBlock);
+          sum += a[v * kMaxCh + (i + k) % nc] * std::conj(a[v * kMaxCh + i]) * last_power_[v];
+        }
+        const cplx rc = lp.r_[g] * sum;
+        if (s_.sums == kExact) {
+          for (int p = 0; p < b_.orders; ++p) u[p] += rc * std::conj(b_.phi[p][f]);
+        } else if (s_.sums == kBins) {
+          u[f] += rc;
+        } else {
+          const double nu = nu_of(f);
+          const int band = std::min(s_.bands - 1, static_cast<int>((nu + kHalf) * s_.bands / kBlock));
+          u[2 * band] += rc;
+          u[2 * band + 1] += nu * rc;
+        }
+      }
+    }
+    lp.active_ = c;
+    Coefs next = c;
+    lp.solve(next, false);
+    c = next;
+  }
+  return c;
 }
 
 }  // namespace eq

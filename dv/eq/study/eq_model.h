@@ -3,6 +3,7 @@
 
 #include <complex>
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 namespace tic {
@@ -28,10 +29,19 @@ constexpr double kCoefLsb = 1.0 / (1 << 20);
 constexpr double kClamp[kMaxOrders] = {65536 * kCoefLsb, 32768 * kCoefLsb, 131071 * kCoefLsb,
                                        131071 * kCoefLsb, 131071 * kCoefLsb};
 
+enum Fit {
+  kFitBasis = 0,   // the basis responses fitted on the sums, S a = U
+  kFitPole = 1,    // a one-pole mismatch model fitted on the sums, projected onto the basis over the band
+  kFitShapes = 2,  // the exact shape targets at the basis poles, projected onto the basis over the band
+  kFitBandLs = 3,  // the open-loop response per band, fitted by the basis over the bands that see it
+  kFitWls = 4,     // the basis fitted to both lines of every pair, weighted by both bins (per-bin sums)
+};
+
 enum SumForm {
   kExact = 0,  // U_p summed per pair and order in the pass
   kBands = 1,  // per-band sums of r C and nu r C, U_p from phi_p and its slope at the centres
   kFlat = 2,   // per-band sums of r C alone, U_p from phi_p at the centres
+  kBins = 3,   // per-bin epoch sums of r C
 };
 
 struct Basis {
@@ -84,6 +94,26 @@ struct Settings {
   bool count_ratio = true;
   // nonzero: the shapes are solved as one combination that fits a pole at this frequency in fs
   double tie_pole = 0.0;
+  int fit = kFitBasis;
+  // pole model: reset value of the tracked pole in fs (negative: the case's own pole, not tracked)
+  double pole_init = 1.1;
+  bool pole_track = true;
+  int pole_step = 0;
+  // pole model: the pole derivative is projected as a fourth target
+  bool pole_slope = false;
+  // projection band, both signs of frequency, on every proj_stride-th bin
+  double proj_lo = 0.02;
+  double proj_hi = 0.40;
+  int proj_stride = 2;
+  // the active set's action on the images of the other modes is taken into the open-loop fit
+  bool cross = false;
+  int passes = 2;
+  // overrange: captures within this many slots of an overranged capture are dropped too
+  int ovr_guard = 0;
+  // overrange: an epoch that dropped a block for overrange commits nothing
+  bool ovr_hold = false;
+  // band fit: bands with less than 2^-band_log2 of the largest band weight are left out
+  int band_log2 = 6;
 };
 
 struct Coefs {
@@ -105,6 +135,8 @@ struct Stats {
   double pivot = 1.0;       // smallest LDL pivot over its diagonal entry, ridge included
   double line_max = 0.0;    // largest share of the unmasked power in the N_LINE lines
   double line_min = 1.0;    // smallest share, epochs after the first
+  uint64_t ovr_holds = 0;
+  double pole = 0.0;        // tracked pole at the end of the run
 };
 
 // one capture: codes around it and the overrange flag of any of its 32 words
@@ -139,6 +171,11 @@ class Loop {
   const std::vector<double>& last_power() const { return last_power_; }
   const std::vector<bool>& masked() const { return masked_; }
 
+  // noiseless fixed point from c: modes(c, a) gives a[f * kMaxCh + k], the output's mode k response
+  // at signed bin f relative to mode 0; the expected band sums are formed from the last power
+  Coefs fixed_point(Coefs c, const std::function<void(const Coefs&, std::vector<cplx>&)>& modes,
+                    int iterations) const;
+
  private:
   struct Block {
     uint64_t capture = 0;
@@ -156,6 +193,8 @@ class Loop {
   void form_weights();
   bool lines();
   void solve(Coefs& next, bool cold);
+  void target(int i, double nu, cplx* value, cplx* derivative) const;
+  int targets() const;
 
   const Basis& b_;
   Settings s_;
@@ -183,6 +222,9 @@ class Loop {
 
   // the shape combination of a tied solve, w[p] for p = 2 .. orders - 1
   double tie_[kMaxOrders] = {};
+  double pole_ = 1.1;
+  std::vector<bool> ovr_slots_;
+  bool epoch_ovr_ = false;
   std::vector<Block> flight_;
   std::vector<double> power_;
   std::vector<double> last_power_;

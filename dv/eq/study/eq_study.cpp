@@ -57,8 +57,11 @@ struct Result {
   double quant = -200.0;
   double move = 0.0;  // hold: largest move in percent of the order's range
   double again = -200.0;
+  double fixed = -200.0;  // noiseless fixed point from the final set, with STUDY_FP
   eq::Stats stats;
 };
+
+std::mutex print_lock;
 
 uint64_t case_seed(const Case& k) {
   return k.seed * 7919 + static_cast<uint64_t>(k.lo * 1e4) * 31 + static_cast<uint64_t>(k.pole * 100);
@@ -293,14 +296,14 @@ std::vector<Phase> schedule(const Case& k) {
   } else if (k.hold == "silence") {
     out.push_back({kHoldRun, [](AdcModel& adc) { adc.clear_signal(); }});
   } else if (k.hold == "overrange") {
-    // noise with a clipping tone for 4,096 of every 65,536 samples
+    // noise with a clipping tone for 4,096 of every 65,536 samples, each burst over a capture
     for (int burst = 0; burst < 256; ++burst) {
-      out.push_back({61440, noise});
       out.push_back({4096, [c](AdcModel& adc) {
                        adc.clear_signal();
                        adc.add_noise_band(c.lo, c.hi, kNoiseRms, kNoiseTones);
                        adc.add_tone(0.2113, 1.3, 0.0);
                      }});
+      out.push_back({61440, noise});
     }
   }
   out.push_back({kRun, noise});
@@ -411,6 +414,10 @@ std::vector<Result> run_case(const Case& k, const std::vector<Candidate>& cands)
   for (const auto& cand0 : cands) {
     Candidate cand = cand0;
     if (cand.s.tie_pole < 0.0) cand.s.tie_pole = k.pole;
+    if (cand.s.pole_init < 0.0) {
+      cand.s.pole_init = k.pole;
+      cand.s.pole_track = false;
+    }
     eq::Loop loop(basis, cand.s, in_w, engine);
     Result r;
     eq::Coefs ref;
@@ -435,79 +442,55 @@ std::vector<Result> run_case(const Case& k, const std::vector<Candidate>& cands)
             r.move = std::max(r.move, 100.0 * std::fabs(loop.active().c[m][p] - ref.c[m][p]) / (2.0 * eq::kClamp[p]));
       }
     }
-    if (std::getenv("STUDY_TRACE") != nullptr) {
-      // the loop's noiseless fixed point under the last weights and power
-      const auto& w = loop.weights();
-      const auto& pw = loop.last_power();
-      const auto& mk = loop.masked();
+    if (std::getenv("STUDY_FP") != nullptr || std::getenv("STUDY_TRACE") != nullptr) {
+      // output modes relative to mode 0 at every signed bin, from the exact channel responses
       const int nc = k.build.num_ch;
-      const int n = basis.orders;
-      eq::Coefs c = loop.active();
-      for (int it = 0; it < 40; ++it) {
-        std::vector<std::vector<cplx>> g(eq::kBlock, std::vector<cplx>(nc));
+      auto modes = [&](const eq::Coefs& c, std::vector<cplx>& a) {
         for (int f = 0; f < eq::kBlock; ++f) {
           const double nu = f < eq::kHalf ? f : f - eq::kBlock;
-          const double fr = std::fabs(nu) / eq::kBlock;
+          const double fr = std::max(std::fabs(nu) / eq::kBlock, 1e-6);
           cplx h[eq::kMaxCh];
           cplx e[eq::kMaxCh];
           cplx y[eq::kMaxCh];
-          truth(adc, std::max(fr, 1e-6), h);
-          eq::engine_stage(engine, nc, std::max(fr, 1e-6), h, e);
-          eq::eq_stage(basis, c, std::max(fr, 1e-6), e, y);
+          truth(adc, fr, h);
+          eq::engine_stage(engine, nc, fr, h, e);
+          eq::eq_stage(basis, c, fr, e, y);
           cplx mean = 0.0;
           for (int m = 0; m < nc; ++m) mean += y[m];
+          cplx d[eq::kMaxCh];
           for (int kk = 0; kk < nc; ++kk) {
             cplx sum = 0.0;
             for (int m = 0; m < nc; ++m) sum += y[m] * std::polar(1.0, -2.0 * kPi * kk * m / nc);
-            g[f][kk] = sum / mean;
-            if (nu < 0) g[f][kk] = std::conj(g[f][kk] );
+            d[kk] = sum / mean;
+          }
+          for (int kk = 0; kk < nc; ++kk)
+            a[static_cast<size_t>(f) * eq::kMaxCh + kk] = nu >= 0 ? d[kk] : std::conj(d[(nc - kk) % nc]);
+        }
+      };
+      const int iterations = std::getenv("STUDY_FP_ITER") ? std::atoi(std::getenv("STUDY_FP_ITER")) : 30;
+      const eq::Coefs fp = loop.fixed_point(loop.active(), modes, iterations);
+      r.fixed = spur(adc, engine, basis, fp, k.lo, k.hi);
+      if (std::getenv("STUDY_FP_MODES") != nullptr) {
+        std::lock_guard<std::mutex> guard(print_lock);
+        std::fprintf(stderr, "modes %s pole %.1f seed %llu %s:", k.group.c_str(), k.pole,
+                     static_cast<unsigned long long>(k.seed), cand.name.c_str());
+        for (double f : probes(k.lo, k.hi)) {
+          cplx h[eq::kMaxCh];
+          cplx e[eq::kMaxCh];
+          cplx y[eq::kMaxCh];
+          truth(adc, f, h);
+          eq::engine_stage(engine, nc, f, h, e);
+          eq::eq_stage(basis, fp, f, e, y);
+          cplx mean = 0.0;
+          for (int m = 0; m < nc; ++m) mean += y[m];
+          std::fprintf(stderr, "\n  f %.3f", f);
+          for (int kk = 1; kk < nc; ++kk) {
+            cplx sum = 0.0;
+            for (int m = 0; m < nc; ++m) sum += y[m] * std::polar(1.0, -2.0 * kPi * kk * m / nc);
+            std::fprintf(stderr, " %6.1f", 20.0 * std::log10(kProbeAmp * std::abs(sum / mean) + 1e-15));
           }
         }
-        cplx a[eq::kMaxCh][eq::kMaxOrders] = {};
-        for (int kk = 1; kk <= nc / 2; ++kk) {
-          cplx sm[eq::kMaxOrders][eq::kMaxOrders] = {};
-          cplx u[eq::kMaxOrders] = {};
-          for (int f = 0; f < eq::kBlock; ++f) {
-            const int gg = (f + kk * eq::kBlock / nc) % eq::kBlock;
-            if (mk[f] || mk[gg]) continue;
-            const double nu = f < eq::kHalf ? f : f - eq::kBlock;
-            // mode kk at f > 0, the conjugate of mode nc - kk at -f
-            const cplx gk = nu >= 0 ? g[f][kk] : g[f][(nc - kk) % nc];
-            const double ww = w[gg] * pw[f];
-            for (int p = 0; p < n; ++p) {
-              u[p] += ww * gk * std::conj(basis.phi[p][f]);
-              for (int q = 0; q < n; ++q) sm[p][q] += ww * std::conj(basis.phi[p][f]) * basis.phi[q][f];
-            }
-          }
-          // plain Gaussian elimination, the ridge of the block included
-          const int fr = std::getenv("STUDY_FP_RIDGE") ? std::atoi(std::getenv("STUDY_FP_RIDGE")) : cand.s.ridge;
-          for (int p = 0; p < n; ++p) sm[p][p] *= 1.0 + std::ldexp(1.0, -fr);
-          for (int i2 = 0; i2 < n; ++i2)
-            for (int j2 = i2 + 1; j2 < n; ++j2) {
-              const cplx fct = sm[j2][i2] / sm[i2][i2];
-              for (int q = 0; q < n; ++q) sm[j2][q] -= fct * sm[i2][q];
-              u[j2] -= fct * u[i2];
-            }
-          for (int i2 = n - 1; i2 >= 0; --i2) {
-            cplx v = u[i2];
-            for (int q = i2 + 1; q < n; ++q) v -= sm[i2][q] * a[kk][q];
-            a[kk][i2] = v / sm[i2][i2];
-          }
-        }
-        for (int p = 0; p < n; ++p) {
-          double mean = 0.0;
-          for (int m = 0; m < nc; ++m) {
-            double e = 0.0;
-            for (int kk = 1; kk <= nc / 2; ++kk)
-              e += (2 * kk == nc ? 1.0 : 2.0) * (a[kk][p] * std::polar(1.0, 2.0 * kPi * kk * m / nc)).real();
-            c.c[m][p] += std::ldexp(e, basis.scale[p]);
-            mean += c.c[m][p];
-          }
-          for (int m = 0; m < nc; ++m) c.c[m][p] -= mean / nc;
-        }
-        if (it % 10 == 9)
-          std::fprintf(stderr, "trace %s fixed point iteration %d: %.1f\n", cand.name.c_str(), it + 1,
-                       spur(adc, engine, basis, c, k.lo, k.hi));
+        std::fprintf(stderr, "\n");
       }
     }
     if (!k.hold.empty()) r.again = spur(adc, engine, basis, loop.active(), k.lo, k.hi);
@@ -584,6 +567,14 @@ eq::Settings chosen() {
   return s;
 }
 
+// the exact shape targets fitted to the open-loop sums and projected onto the basis, overrange hold
+eq::Settings second() {
+  eq::Settings s = chosen();
+  s.fit = eq::kFitShapes;
+  s.ovr_hold = true;
+  return s;
+}
+
 std::vector<Candidate> candidates(const std::string& set) {
   std::vector<Candidate> out;
   // fills the cache of converter codes alone
@@ -648,9 +639,8 @@ std::vector<Candidate> candidates(const std::string& set) {
     return out;
   }
   if (set == "final") {
-    c = base;
-    c.tie_pole = -1.0;
-    out.push_back({"tie_own", c});
+    c = second();
+    out.push_back({"second", c});
     return out;
   }
   if (set == "tie") {
@@ -672,6 +662,61 @@ std::vector<Candidate> candidates(const std::string& set) {
     out.push_back({"full_k2e7", c});
     return out;
   }
+  if (set == "fit") {
+    // estimator-side fits compared with the basis fit
+    c = base;
+    c.fit = eq::kFitWls;
+    c.sums = eq::kBins;
+    out.push_back({"wls", c});
+    c = base;
+    c.fit = eq::kFitBandLs;
+    out.push_back({"bandls", c});
+    c = base;
+    c.fit = eq::kFitShapes;
+    out.push_back({"shapes", c});
+    c = base;
+    c.fit = eq::kFitPole;
+    c.pole_init = -1.0;
+    out.push_back({"pole_own", c});
+    c = base;
+    c.fit = eq::kFitPole;
+    c.pole_step = 2;
+    out.push_back({"pole_trk", c});
+    return out;
+  }
+  if (set == "hold") {
+    // overrange rules: neighbours dropped, the epoch held
+    c = base;
+    c.ovr_guard = 1;
+    out.push_back({"guard1", c});
+    c = base;
+    c.ovr_hold = true;
+    out.push_back({"ovr_hold", c});
+    c.ovr_guard = 1;
+    out.push_back({"guard_hold", c});
+    return out;
+  }
+  if (set == "ridge") {
+    // the second form with a heavier ridge, a minimum-norm step
+    for (int ridge : {4, 6, 8}) {
+      c = second();
+      c.ridge = ridge;
+      out.push_back({"ridge" + std::to_string(ridge), c});
+    }
+    return out;
+  }
+  if (set == "cross") {
+    c = base;
+    c.fit = eq::kFitPole;
+    c.pole_init = -1.0;
+    out.push_back({"pole_own", c});
+    c.cross = true;
+    c.passes = 1;
+    out.push_back({"cross1", c});
+    c.passes = 2;
+    out.push_back({"cross2", c});
+    return out;
+  }
   std::fprintf(stderr, "unknown set %s\n", set.c_str());
   std::exit(2);
 }
@@ -684,10 +729,18 @@ int main(int argc, char** argv) {
   const int threads_n = std::min(3, argc > 3 ? std::atoi(argv[3]) : 3);
   const std::string which = argc > 4 ? argv[4] : "all";
   std::vector<Build> builds;
-  for (const Build& b : kBuilds) {
-    char name[32];
-    std::snprintf(name, sizeof(name), "%d-%d-%d-%d", b.num_ch, b.in_w, b.shapes, b.taps);
-    if (which == "all" || which.find(name) != std::string::npos) builds.push_back(b);
+  if (which == "all") {
+    builds = kBuilds;
+  } else {
+    // any builds, as NUM_CH-IN_W-EQ_SHAPES-BASIS_TAPS separated by commas
+    size_t at = 0;
+    while (at < which.size()) {
+      const size_t end = std::min(which.find(',', at), which.size());
+      Build b{};
+      if (std::sscanf(which.substr(at, end - at).c_str(), "%d-%d-%d-%d", &b.num_ch, &b.in_w, &b.shapes, &b.taps) == 4)
+        builds.push_back(b);
+      at = end + 1;
+    }
   }
   const std::vector<Candidate> cands = candidates(set);
   std::vector<Case> cases = grid(builds, seeds, set);
@@ -716,7 +769,8 @@ int main(int argc, char** argv) {
                    k.build.num_ch, k.build.in_w, k.build.shapes, k.build.taps, k.group.c_str(), k.pole,
                    static_cast<unsigned long long>(k.seed));
       for (size_t j = 0; j < cands.size(); ++j)
-        std::fprintf(stderr, " %s %.1f", cands[j].name.c_str(), results[i][j].at25);
+        std::fprintf(stderr, " %s %.1f (fp %.1f, pole %.3f)", cands[j].name.c_str(), results[i][j].at25,
+                     results[i][j].fixed, results[i][j].stats.pole);
       std::fprintf(stderr, "\n");
     }
   };
@@ -726,15 +780,15 @@ int main(int argc, char** argv) {
 
   std::printf("case build group pole lo hi seed");
   for (const auto& c : cands)
-    std::printf(" %s:2^24 %s:2^25 %s:quant %s:move %s:again", c.name.c_str(), c.name.c_str(), c.name.c_str(),
-                c.name.c_str(), c.name.c_str());
+    std::printf(" %s:2^24 %s:2^25 %s:quant %s:move %s:again %s:fixed", c.name.c_str(), c.name.c_str(),
+                c.name.c_str(), c.name.c_str(), c.name.c_str(), c.name.c_str());
   std::printf("\n");
   for (size_t i = 0; i < cases.size(); ++i) {
     const Case& k = cases[i];
     std::printf("case %d-%d-%d-%d %s %.1f %.2f %.2f %llu", k.build.num_ch, k.build.in_w, k.build.shapes,
                 k.build.taps, k.group.c_str(), k.pole, k.lo, k.hi, static_cast<unsigned long long>(k.seed));
     for (const auto& r : results[i])
-      std::printf(" %.1f %.1f %.1f %.3f %.1f", r.at24, r.at25, r.quant, r.move, r.again);
+      std::printf(" %.1f %.1f %.1f %.3f %.1f %.1f", r.at24, r.at25, r.quant, r.move, r.again, r.fixed);
     std::printf("\n");
   }
 
@@ -742,7 +796,7 @@ int main(int argc, char** argv) {
   const char* groups[] = {"wide",      "low",        "high",         "mid",           "nospread",
                           "engine",    "hold-tone", "hold-tones",   "hold-silence", "hold-overrange"};
   std::printf("\n%-12s %-15s %4s", "build", "group", "pole");
-  for (const auto& c : cands) std::printf(" %26s", c.name.c_str());
+  for (const auto& c : cands) std::printf(" %27s", c.name.c_str());
   std::printf("\n");
   for (const Build& b : builds)
     for (const char* g : groups)
@@ -761,6 +815,7 @@ int main(int argc, char** argv) {
             w.quant = std::max(w.quant, r.quant);
             w.move = std::max(w.move, r.move);
             w.again = std::max(w.again, r.again);
+            w.fixed = std::max(w.fixed, r.fixed);
           }
         }
         if (!any) continue;
@@ -769,14 +824,15 @@ int main(int argc, char** argv) {
           if (std::string(g).rfind("hold", 0) == 0)
             std::printf("   move %5.2f%% again %6.1f", w.move, w.again);
           else
-            std::printf("  %6.1f %6.1f q %6.1f", w.at24, w.at25, w.quant);
+            std::printf("  %6.1f %6.1f fp %6.1f", w.at24, w.at25, w.fixed);
         }
         std::printf("\n");
       }
 
   // condition of S and the pivots, worst over the cases of each build and group
-  std::printf("\n%-12s %-15s %-10s %10s %10s %9s %8s %8s %8s %8s %8s %9s %9s\n", "build", "group", "candidate",
-              "cond", "cond_diag", "pivot", "used", "dropped", "updates", "lines", "silent", "line_min", "line_max");
+  std::printf("\n%-12s %-15s %-10s %10s %10s %9s %8s %8s %8s %8s %8s %9s %9s %9s %9s\n", "build", "group", "candidate",
+              "cond", "cond_diag", "pivot", "used", "dropped", "updates", "lines", "silent", "line_min", "line_max",
+              "overrange", "ovr_holds");
   for (const Build& b : builds)
     for (const char* g : groups)
       for (size_t j = 0; j < cands.size(); ++j) {
@@ -798,12 +854,15 @@ int main(int argc, char** argv) {
           w.silent = std::max(w.silent, s.silent);
           w.line_max = std::max(w.line_max, s.line_max);
           w.line_min = std::min(w.line_min, s.line_min);
+          w.overrange = std::max(w.overrange, s.overrange);
+          w.ovr_holds = std::max(w.ovr_holds, s.ovr_holds);
         }
         if (!any) continue;
-        std::printf("%2d-%2d-%d-%-3d %-15s %-10s %10.3g %10.3g %9.2e %8llu %8llu %8llu %8llu %8llu %9.3f %9.3f\n",
+        std::printf("%2d-%2d-%d-%-3d %-15s %-10s %10.3g %10.3g %9.2e %8llu %8llu %8llu %8llu %8llu %9.3f %9.3f %9llu %9llu\n",
                     b.num_ch, b.in_w, b.shapes, b.taps, g, cands[j].name.c_str(), w.cond, w.cond_scaled, w.pivot,
                     (unsigned long long)w.used, (unsigned long long)w.dropped, (unsigned long long)w.updates,
-                    (unsigned long long)w.line_holds, (unsigned long long)w.silent, w.line_min, w.line_max);
+                    (unsigned long long)w.line_holds, (unsigned long long)w.silent, w.line_min, w.line_max,
+                    (unsigned long long)w.overrange, (unsigned long long)w.ovr_holds);
       }
   return 0;
 }
