@@ -37,8 +37,11 @@ package tic_eq_pkg;
 
   // epoch sums from the estimator to the solve: per mode, U_p for every order, then the
   // upper triangle of S row by row (p <= q), each entry as a real then an imaginary part
+  // the solve is not instantiated at the top until the estimator is, so these are unused there
+  /* verilator lint_off UNUSEDPARAM */
   localparam int EQ_SUM_W = 64;
   localparam int EQ_SEL_W = 6;
+  /* verilator lint_on UNUSEDPARAM */
 
   function automatic int eq_sels(input int eq_shapes);
     int orders;
@@ -96,8 +99,10 @@ package tic_eq_pkg;
   localparam int EQ_DROP_W = 16;
 
   // solve: fraction bits of the normalised system, operand width and reciprocal width
+  /* verilator lint_off UNUSEDPARAM */
   localparam int EQ_SOLVE_FRAC = 30;
   localparam int EQ_SOLVE_W = EQ_SOLVE_FRAC + 18;
   localparam int EQ_REC_W = EQ_SOLVE_FRAC + 2;
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
