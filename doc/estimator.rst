@@ -1078,129 +1078,93 @@ Parameters
 ----------
 
 The reset values come from the double-precision closed loop of ``make study``,
-which runs this estimator on the block's timeline with an ideal corrector, the
-capture offset, the short first epoch, the pause for the weights and the swap
-delay, from cold starts within 2^24 aggregate samples, seeds 1 to 3. The study
-preferred one capture per 1,024 word slots, which needs twice the transform and
-cross-spectral rate of the block. At the block's 2,048 slots it chose the
-values in the first column. The second column is its choice at 1,024 slots.
+which runs this estimator on the block's own timeline (one block every 1,024
+word slots, the capture offset, the short first epoch, the pause for the
+weights, the swap delay and the dropped blocks) with an ideal corrector, from
+cold starts within 2^24 aggregate samples, seeds 1 to 3.
 
 .. list-table::
    :header-rows: 1
 
    * - Value
-     - In the block (2,048 slots)
-     - Study at 1,024 slots
+     - Reset
    * - ``MASK``
-     - 2
      - 2
    * - EST_LOG2, EST_COLD_LOG2, N_COLD
      - 4, 4, 6
-     - 5, 5, 4
    * - KG_COLD, KS_COLD, then STEP's KG, KS
-     - 0, 0, then 1, 1
      - 0, 0, then 1, 1
    * - FLOOR_LOG2, HOLD_LOG2
      - 16, 6
-     - 16, 6
    * - window
      - four-term Blackman-Harris
-     - Blackman
 
-The worst figures of the study at 2,048 slots over the three seeds with the
-Blackman window, as own spur, worst probe over 0.02 to 0.40 fs (all dBFS):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Input
-     - (8, 12, 15)
-     - (16, 14, 23)
-     - (4, 10, 7)
-   * - noise over the four wide bands
-     - -72.0, -72.0
-     - -74.5, -74.5
-     - -58.2, -56.1
-   * - noise fs/16 wide, 0.05 to 0.37 fs
-     - -81.6, -71.4
-     - -86.5, -75.1
-     - -57.7, -56.3
-   * - noise fs/64 wide
-     - -81.2, -72.1
-     - -85.9, -82.9
-     - -71.0, -59.0
-   * - noise fs/256 wide
-     - -83.8, -73.3
-     - -86.2, -83.0
-     - -78.5, -58.8
-   * - tones drawn over the band
-     - -91.1, -83.5
-     - -79.6, -70.8
-     - -83.0, -59.2
-   * - tones whose images share bins
-     - -36.8
-     - -40.3
-     - none
-   * - drift, tone at 0.40 fs
-     - -68.7
-     - -68.5
-     - -67.8
-   * - drift, noise over 0.02 to 0.40 fs
-     - -60.5
-     - -65.1
-     - -54.5
-
-These exclude the offset lines, which belong to the offset loop. At
-(4, 10, 7) the 7-tap differentiator's response ``H(w) / w`` runs from 1.13 to
-0.87 across the band, so skew can only be nulled near the frequencies where
-the loop converged. The study's tones whose images share bins stay at -36.8
-and -40.3 dBFS, because its double-precision weights never reach zero and the
-tone's own product enters the fit. The bit-exact closed loop of the block's
-arithmetic (``closed_loop --tone 0.0625`` of ``make -C dv/modelrun``, and the
-same for 0.1875 and 0.3125, (8, 12, 15), seed 1) takes exact fs/16, 3 fs/16
-and 5 fs/16 to -74.5, -84.7 and -87.4 dBFS.
-
-``make study SET=taper BUILDS=1`` runs the four-term Blackman-Harris window of
-the block against the Blackman window at (8, 12, 15), seeds 1 to 3, and gives
-these worst figures, as above:
+No setting meets every target of the study. Longer epochs and half steps
+give use case 2 its 6 dB of margin but lag the drift of use case 3 on a tone,
+and the reset values keep the tone drift inside its target. The worst own spur
+in dBFS over the three seeds for the reset values (R), for EST_LOG2 5,
+EST_COLD_LOG2 5, N_COLD 4 with KG and KS 2 (C), and for EST_LOG2 6 with the
+rest of C (S), from ``make -C dv/study run SET=tracking SEEDS=3 BUILDS=3`` and
+``SET=steps``:
 
 .. list-table::
    :header-rows: 1
 
    * - Input
-     - Four-term Blackman-Harris
-     - Blackman
+     - (8, 12, 15) R, C, S
+     - (16, 14, 23) R, C, S
+     - (4, 10, 7) R, C, S
    * - noise over the four wide bands
-     - -72.3, -72.3
-     - -70.9, -70.9
-   * - noise fs/16 wide, 0.05 to 0.37 fs
-     - -78.7, -71.1
-     - -81.3, -71.4
+     - -68.0, -73.9, -79.7
+     - -75.8, -83.9, -85.0
+     - -59.2, -58.7, -58.8
+   * - noise fs/16 wide
+     - -78.2, -84.3, -85.6
+     - -85.5, -91.1, -89.9
+     - -59, -59, -59
    * - noise fs/64 wide
-     - -81.5, -72.5
-     - -81.6, -72.0
+     - -83.7, -88.4, -89.2
+     - -90.3, -90.9, -91.7
+     - -72.5, -72.2, -72.9
    * - noise fs/256 wide
-     - -83.9, -72.6
-     - -83.9, -73.1
+     - -84.8, -84.5, -85.3
+     - -89.7, -90.8, -90.6
+     - -77.0, -82.4, -83.3
    * - tones drawn over the band
-     - -90.7, -83.3
-     - -90.9, -83.4
-   * - tones whose images share bins
-     - -37.4
-     - -76.5
-   * - drift, tone at 0.40 fs
-     - -68.6
-     - -68.7
+     - -91.9, -92.5, -92.8
+     - -91.6, -91.5, -91.4
+     - -82.9, -85.9, -86.5
+   * - drift, tone
+     - -74.0, -65.8, -60.5
+     - -73.6, -65.0, -60.0
+     - -73.3, -65.4, -60.1
    * - drift, noise over 0.02 to 0.40 fs
-     - -60.5
-     - -61.0
+     - -61.0, -62.4, -59.1
+     - -68.7, -63.9, -59.7
+     - -54.6, -56.5, -56.3
 
-With the four-term window a single case moves by -5.0 to +2.8 dB, except exact
-fs/16 at seed 1, which goes from -78.8 to -37.4 dBFS. The Blackman column does
-not reproduce the table above on the tones whose images share bins (-76.5
-against -36.8 dBFS), and the difference was not traced. The study's own
-weights never reach zero, so it does not show the bias of coherent tones that
-decided the window.
+These exclude the offset lines, which belong to the offset loop. The study
+takes the worst window over the whole drift, and on noise no schedule meets
+-66 dBFS there. At (4, 10, 7) the 7-tap differentiator limits skew (Limits).
+The bit-exact closed loop of the block's arithmetic (``make -C dv/modelrun
+uc2 SEED=1``, default build) gives these worst probes for the rows of the
+use case 2 grid with the reset values, the whole band in brackets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Probes
+   * - wide bands (0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs)
+     - -77.2, -86.5, -81.0, -87.9 (-78.3)
+   * - fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs
+     - -88.1, -74.9, -81.7, -89.7, -83.0 (-75.1)
+   * - fs/64 wide at the same centres
+     - -88.8, -90.3, -91.5, -87.1, -56.2 (-56.2)
+
+The band at 0.37 fs holds 3 fs/8, whose offset line is its worst probe. The
+band at 0.10 fs holds fs/8, and its three probes give the same figure, which
+points to the offset line there as well.
 
 Limits
 ------

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <vector>
@@ -431,7 +432,10 @@ TIC_TEST(release_clamp_sticky, TIC_ALL) {
 // every swap and the gain and skew means after every loop result
 TIC_TEST(release_loop_leakage, TIC_ALL) {
   const uint64_t len = tb.window_cycles(12);
-  tb.set_cycle_limit(short_epoch_cycles(tb, 4) + 10 * len);
+  // swaps follow windows and updates follow epochs. Window 0 holds bypass words, so the
+  // sixteenth swap comes at the start of window 18.
+  const uint64_t budget = std::max(short_epoch_cycles(tb, 4), 19 * len);
+  tb.set_cycle_limit(budget + 10 * len);
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
   adc.randomize(kOffsetRange, kGainRange, kSkewRange);
@@ -452,7 +456,7 @@ TIC_TEST(release_loop_leakage, TIC_ALL) {
   int results = 0;
   int updates = 0;
   size_t seen = 0;
-  const uint64_t limit = tb.cycle() + short_epoch_cycles(tb, 4);
+  const uint64_t limit = tb.cycle() + budget;
   while ((checked < 16 || updates < 3) && tb.cycle() < limit) {
     tb.step();
     if (env.swaps.size() == seen) continue;

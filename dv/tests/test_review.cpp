@@ -452,24 +452,37 @@ TIC_TEST(review_enable_during_run, TIC_ALL) {
               outcome_name(got), outcome_name(want));
   }
 
-  // RESULT_PENDING rises with o_loop_done
-  s = next_window(tb, env);
-  tb.run_until(s + start + run - 12);
-  int64_t seen = -1;
-  while (tb.cycle() < s + start + run + 24) {
-    const ApbResult r = tb.apb_read(TIC_REG_STATUS);
-    if (r.data & TIC_STATUS_RESULT_PENDING) {
-      seen = static_cast<int64_t>(r.cycle - 1 - s);
-      break;
+  // RESULT_PENDING rises with o_loop_done, after a short run and after one that ends an epoch
+  bool timed[2] = {false, false};
+  for (int w = 0; w < 40 && !(timed[0] && timed[1]); ++w) {
+    s = next_window(tb, env);
+    tb.run_until(s + start + 1);
+    if (env.runs.empty() || env.runs.back().cycle != s + verdict) continue;
+    const bool ends = env.runs.back().ends_epoch && !env.runs.back().first_epoch;
+    if (timed[ends]) continue;
+    const uint64_t done = start + loop_run_cycles(nc, ends);
+    tb.run_until(s + done - 12);
+    int64_t seen = -1;
+    while (tb.cycle() < s + done + 24) {
+      const ApbResult r = tb.apb_read(TIC_REG_STATUS);
+      if (r.data & TIC_STATUS_RESULT_PENDING) {
+        seen = static_cast<int64_t>(r.cycle - 1 - s);
+        break;
+      }
     }
+    figure("review_enable_during_run verdict=%llu start=%llu ends_epoch=%d done=%llu "
+           "pending_seen=%lld",
+           static_cast<unsigned long long>(verdict), static_cast<unsigned long long>(start), ends,
+           static_cast<unsigned long long>(done), static_cast<long long>(seen));
+    TIC_CHECK(seen >= static_cast<int64_t>(done) && seen <= static_cast<int64_t>(done) + 4,
+              "RESULT_PENDING first read high in cycle %lld of the window, done expected in %llu "
+              "(run %s an epoch)",
+              static_cast<long long>(seen), static_cast<unsigned long long>(done),
+              ends ? "ends" : "does not end");
+    timed[ends] = true;
   }
-  const uint64_t done = start + run;
-  figure("review_enable_during_run verdict=%llu start=%llu done=%llu pending_seen=%lld",
-         static_cast<unsigned long long>(verdict), static_cast<unsigned long long>(start),
-         static_cast<unsigned long long>(done), static_cast<long long>(seen));
-  TIC_CHECK(seen >= static_cast<int64_t>(done) && seen <= static_cast<int64_t>(done) + 4,
-            "RESULT_PENDING first read high in cycle %lld of the window, done expected in %llu",
-            static_cast<long long>(seen), static_cast<unsigned long long>(done));
+  TIC_CHECK(timed[0] && timed[1], "RESULT_PENDING timed after a short run %d, an epoch end %d",
+            timed[0], timed[1]);
 
   // again from reset
   cold_start(tb);
@@ -477,26 +490,35 @@ TIC_TEST(review_enable_during_run, TIC_ALL) {
   struct Case {
     const char* name;
     uint64_t t;     // the clear completes in this cycle of window A
+    bool at_done;   // t counts from the o_loop_done cycle of the run in window A
     Outcome first;  // at the start of window B
   };
   const Case cases[] = {
-      {"early in the window", 20, kTakenNoOffset},
-      {"cycle before the start", start - 1, kTakenNoOffset},
-      {"start cycle", start, kDiscarded},
-      {"during the run", start + 80, kDiscarded},
-      {"done cycle", done, kDiscarded},
-      {"after done", done + 1, kDiscarded},
-      {"late in the window", len - 200, kDiscarded},
-      {"last cycle of the window", len - 1, kDiscarded},
-      {"next window start", len, kTakenFull},
+      {"early in the window", 20, false, kTakenNoOffset},
+      {"cycle before the start", start - 1, false, kTakenNoOffset},
+      {"start cycle", start, false, kDiscarded},
+      {"during the run", start + 80, false, kDiscarded},
+      {"done cycle", 0, true, kDiscarded},
+      {"after done", 1, true, kDiscarded},
+      {"late in the window", len - 200, false, kDiscarded},
+      {"last cycle of the window", len - 1, false, kDiscarded},
+      {"next window start", len, false, kTakenFull},
   };
   for (const Case& k : cases) {
     // window A: the engine runs on the previous window; the clear lands at t
     s = next_window(tb, env);
     ActBank a;
-    const bool read_first = k.t >= reads + 8;
+    uint64_t t = k.t;
+    const bool read_first = k.at_done || t >= reads + 8;
     if (read_first) a = act_checked(tb, env, k.name);
-    ctrl_at(tb, s + k.t, TIC_MODE_TRACKING, 6);
+    if (k.at_done) {
+      tb.run_until(s + start + 1);
+      TIC_REQUIRE(!env.runs.empty() && env.runs.back().cycle == s + verdict,
+                  "%s: no loop run in window A", k.name);
+      const bool ends = env.runs.back().ends_epoch && !env.runs.back().first_epoch;
+      t += start + loop_run_cycles(nc, ends);
+    }
+    ctrl_at(tb, s + t, TIC_MODE_TRACKING, 6);
     if (!read_first) a = act_checked(tb, env, k.name);
 
     // window B: what the start of B took, then the run with OFF_EN clear
@@ -504,7 +526,7 @@ TIC_TEST(review_enable_during_run, TIC_ALL) {
     const ActBank b = act_checked(tb, env, k.name);
     const Outcome got = classify(a, b, nc);
     TIC_CHECK(got == k.first, "OFF_EN cleared in cycle %llu (%s): %s at the swap, expected %s",
-              static_cast<unsigned long long>(k.t), k.name, outcome_name(got),
+              static_cast<unsigned long long>(t), k.name, outcome_name(got),
               outcome_name(k.first));
     tb.run_until(s + 2 * len);
     const ActBank c = act_checked(tb, env, k.name);
