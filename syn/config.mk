@@ -5,7 +5,8 @@ export DESIGN_NICKNAME ?= tic_top
 TIC_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 TIC_ROOT := $(abspath $(TIC_SYN_DIR)/..)
 
-export VERILOG_FILES = $(addprefix $(TIC_ROOT)/,$(shell grep -v '^\s*$$' $(TIC_ROOT)/rtl/tic.f))
+TIC_FILE_LIST ?= rtl/tic.f
+export VERILOG_FILES = $(addprefix $(TIC_ROOT)/,$(shell grep -v '^\s*$$' $(TIC_ROOT)/$(TIC_FILE_LIST)))
 export SDC_FILE = $(TIC_SYN_DIR)/constraint.sdc
 
 SYN_NUM_CH ?= 8
