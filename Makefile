@@ -135,26 +135,65 @@ formal-full:
 
 # coverage
 COV_DIR := $(INFRA_BUILD)/coverage
+COV_BUILD ?= build/dv
+COV_ROOT = $(abspath $(COV_BUILD))
+COV_CFGS := default small large
+
+# the solve is not yet placed at the top and loop commits reach the banks only in the
+# coefficient bench, so both benches run with the equalizer's cover points
+EQ_COV_BENCHES := coef solve
+EQ_COV_FLAGS := --coverage-line --coverage-user
+EQ_COV_COEF_RTL := rtl/tic_eq_pkg.sv rtl/tic_eq_coef.sv formal/tic_fv_eq_swap_coef.sv \
+  dv/eq/unit/coef/tb_eq_coef_bind.sv
+COV_RUNS := $(COV_CFGS) $(addprefix eq-,$(COV_CFGS)) $(addprefix eq-unit-,$(EQ_COV_BENCHES))
+COV_DATS = $(foreach cfg,$(COV_CFGS),$(COV_ROOT)/$(cfg)_cov/coverage.dat \
+  $(COV_ROOT)/eq/$(cfg)_cov/coverage.dat) $(foreach unit,$(EQ_COV_BENCHES),$(COV_ROOT)/eq_unit_$(unit)_cov/coverage.dat)
+COV_COVERS := dv/cover/tic_cover.sv dv/eq/cover/tic_eq_cover.sv
+
+.PHONY: $(addprefix cov-,$(COV_RUNS))
 
 coverage:
 	@rm -rf $(COV_DIR); mkdir -p $(COV_DIR)
 	@pids=(); \
-	for cfg in default small large; do \
-	  rm -f build/dv/$${cfg}_cov/coverage.dat; \
-	  $(MAKE) -C dv run CFG=$$cfg COVERAGE=1 SHARDS=2 > $(COV_DIR)/$$cfg.log 2>&1 & pids+=($$!); \
+	runs=($(COV_RUNS)); \
+	for run in "$${runs[@]}"; do \
+	  $(MAKE) --no-print-directory cov-$$run > $(COV_DIR)/$$run.log 2>&1 & pids+=($$!); \
 	done; \
 	status=0; \
-	cfgs=(default small large); \
-	for i in 0 1 2; do \
-	  log=$(COV_DIR)/$${cfgs[$$i]}.log; \
+	for i in "$${!runs[@]}"; do \
+	  log=$(COV_DIR)/$${runs[$$i]}.log; \
 	  wait $${pids[$$i]} || { status=1; cat $$log; }; \
-	  echo "coverage $${cfgs[$$i]}: $$(tail -n 1 $$log)"; \
+	  echo "coverage $${runs[$$i]}: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1)"; \
 	done; \
 	exit $$status
-	verilator_coverage --write $(COV_DIR)/merged.dat build/dv/{default,small,large}_cov/coverage.dat
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATS)
 	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat
-	$(PYTHON) scripts/coverage.py --info $(COV_DIR)/merged.info --exclude scripts/coverage_exclude.txt --min 90
+	$(PYTHON) scripts/coverage.py --info $(COV_DIR)/merged.info --exclude scripts/coverage_exclude.txt --min 90 \
+	  --covers $(COV_COVERS)
+
+$(addprefix cov-,$(COV_CFGS)): cov-%:
+	rm -f $(COV_ROOT)/$*_cov/coverage.dat
+	$(MAKE) -C dv run CFG=$* COVERAGE=1 SHARDS=2 BUILD_DIR=$(COV_ROOT)/$*_cov
+
+$(addprefix cov-eq-,$(COV_CFGS)): cov-eq-%:
+	rm -f $(COV_ROOT)/eq/$*_cov/coverage.dat
+	$(MAKE) -C dv/eq run CFG=$* COVERAGE=1 SHARDS=2 BUILD_DIR=$(COV_ROOT)/eq/$*_cov
+
+# each model of a bench writes one file through the cover modules' final block
+cov-eq-unit-coef:
+	rm -f $(COV_ROOT)/eq_unit_coef_cov/coverage.dat*
+	TIC_EQ_COVERAGE=$(COV_ROOT)/eq_unit_coef_cov/coverage.dat.part $(MAKE) -C dv/eq/unit/coef test \
+	  BUILD_DIR=$(COV_ROOT)/eq_unit_coef_cov \
+	  RTL="$(EQ_COV_COEF_RTL) $(EQ_COV_FLAGS) -f dv/eq/cover/tic_eq_cover_coef.f"
+	verilator_coverage -write $(COV_ROOT)/eq_unit_coef_cov/coverage.dat $(COV_ROOT)/eq_unit_coef_cov/coverage.dat.part.*
+
+cov-eq-unit-solve:
+	rm -f $(COV_ROOT)/eq_unit_solve_cov/coverage.dat*
+	TIC_EQ_COVERAGE=$(COV_ROOT)/eq_unit_solve_cov/coverage.dat.part $(MAKE) -C dv/eq/unit/solve test \
+	  BUILD_DIR=$(COV_ROOT)/eq_unit_solve_cov \
+	  VERILATOR_FLAGS="-Wno-UNUSEDPARAM $(EQ_COV_FLAGS) -f dv/eq/cover/tic_eq_cover_solve.f"
+	verilator_coverage -write $(COV_ROOT)/eq_unit_solve_cov/coverage.dat $(COV_ROOT)/eq_unit_solve_cov/coverage.dat.part.*
 
 # mutants
 MUTANT_JOBS ?= 6

@@ -425,6 +425,70 @@ Qualifier and loop corrections
        above it are judged near fs/2 at the default RHO_NYQ_TH.
      - ``review_nyquist_edge`` (perf), ``review_nyquist_side`` (perf)
 
+Equalizer
+---------
+
+The equalizer's plan was reviewed with double-precision checks of the basis
+before its design began. Its datapath, coefficient bank, register file and
+solve are built. The estimator, the qualifier and the loop's wiring at the top
+are not, and their rows say what covers them so far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 9 27 20
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - EQ-1 monomial basis cannot reach the target
+     - Pole 0.8 fs, ±2% spread, 0.02 to 0.40 fs. Even monomials fit only the
+       real part of the mismatch and odd ones only the imaginary part, and a
+       fit on the bins the estimator weights leaves -59.5 to -66.9 dBFS.
+     - serious
+     - Gain, skew and pole-offset shapes ``u / (1 + u)`` at 0.8, 1.1 and
+       1.5 fs (0.8 and 1.5 fs at ``EQ_SHAPES`` 2), fitted from the filters'
+       own response table.
+     - ``make coef`` (shape errors per length, :doc:`eq_datapath`),
+       ``make eq-study`` (best fit of the basis over the band, -86.7 to
+       -88.7 dBFS at the default build)
+   * - EQ-2 equalizer behind the engine with gain and skew off
+     - The engine leaves the band-mean part of the bandwidth mismatch in its
+       gain and skew, and shapes alone then leave -57.3 to -73.5 dBFS.
+     - serious
+     - Orders 0 and 1 stay on behind the engine.
+     - ``make eq-study`` (behind an ideal engine, double precision). No RTL
+       run, because the estimator is not built.
+   * - EQ-3 reused transform against one block per 1,024 clocks
+     - The earlier transform took about 1,400 cycles per block and its pass up
+       to 2,040, so every other block would be lost.
+     - serious
+     - The engine's transform (720 to 722 cycles) and pass (440 to 500
+       cycles) now take one block per 1,024 clocks.
+     - ``make -C dv/unit/est_fft test``, ``make -C dv/unit/est_xspec test``.
+       The equalizer's estimator bench is not built.
+   * - EQ-4 moment sums overflow
+     - Monomial moments reach 2^62 to 2^69 per block on -1 dBFS wide noise,
+       and the monomial system's condition number costs 14 to 21 of 30
+       normalised bits.
+     - serious
+     - ``phi_p`` scaled to ``|phi_p| <= 1``, ``S`` formed after the epoch
+       from the epoch's power, pivots normalised per order with 30 fraction
+       bits.
+     - ``make eq-study`` (condition numbers 2.5e8, 7.9e5 and 1.1e9 at the
+       three builds, :doc:`eq_estimator`), ``make -C dv/eq/unit/solve test``
+   * - EQ-5 solve commit over an apply or a freeze
+     - An epoch ends, an apply restarts the sums, then the solve commits the
+       old set less its step over the applied values, and a freeze is
+       overwritten the same way.
+     - serious
+     - Each result carries the swap and tracking counters of its epoch end,
+       and ``tic_eq_coef`` refuses a commit whose tags differ, that meets an
+       apply, or that arrives outside tracking.
+     - ``make -C dv/eq/unit/coef test``, the ``eq_swap_coef`` proof of
+       ``make formal``
+
 Release checks
 --------------
 

@@ -5,7 +5,7 @@ SHELL := bash
 BUILD ?= ../build/formal
 # swap_window with spacing covers the uncut swap proof, whose pdr run time varies
 # from 2 to more than 12 minutes, so the uncut proof runs only under full
-TASKS := latency spacing swap_window regs eq_latency eq_swap eq_swap_coef
+TASKS := latency spacing swap_window regs eq_latency eq_swap eq_swap_coef eq_regs
 FULL_TASKS := $(TASKS) swap
 
 .PHONY: all full check $(FULL_TASKS)

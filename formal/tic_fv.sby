@@ -7,6 +7,7 @@ regs
 eq_latency : eq_top
 eq_swap : eq_top
 eq_swap_coef
+eq_regs
 
 [options]
 mode prove
@@ -31,6 +32,8 @@ eq_swap: read_slang -D FV_EQ_SWAP -D SYNTHESIS -D FORMAL --blackboxed-module tic
 eq_swap_coef: read_slang -D FV_EQ_SWAP -D SYNTHESIS -D FORMAL rtl/tic_eq_pkg.sv rtl/tic_eq_coef.sv formal/tic_fv_eq_swap_coef.sv formal/tic_fv_eq_coef.sv --top tic_fv_eq_coef
 eq_swap_coef: hierarchy -top tic_fv_eq_coef
 eq_swap_coef: prep -top tic_fv_eq_coef
+eq_regs: read_slang -D FORMAL -D SYNTHESIS rtl/tic_eq_pkg.sv rtl/tic_eq_regs.sv formal/tic_fv_eq_regs.sv --top tic_fv_eq_regs
+eq_regs: prep -top tic_fv_eq_regs
 eq_top: hierarchy -top tic_fv_eq_top
 eq_top: cutpoint -blackbox
 eq_top: prep -top tic_fv_eq_top
@@ -53,3 +56,4 @@ formal/tic_fv_eq_swap_apply.sv tic_fv_eq_swap_apply.sv
 formal/tic_fv_eq_bind.sv tic_fv_eq_bind.sv
 formal/tic_fv_eq_top.sv tic_fv_eq_top.sv
 formal/tic_fv_eq_coef.sv tic_fv_eq_coef.sv
+formal/tic_fv_eq_regs.sv tic_fv_eq_regs.sv

@@ -8,6 +8,14 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 COVER_SOURCE = ROOT / "dv" / "cover" / "tic_cover.sv"
 
+# files of the equalizer, whose figures are given apart from the engine's; the solve
+# borrows the engine's divider, which stays with the engine
+BLOCKS = [("equalizer", re.compile(r"^rtl/tic_eq_")), ("engine", re.compile(r""))]
+
+
+def block_of(source):
+    return next(name for name, pattern in BLOCKS if pattern.match(source))
+
 
 def read_exclusions(path):
     regions = defaultdict(list)
@@ -92,7 +100,7 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--dat", help="merged coverage data, by default the --info path with .dat")
-    parser.add_argument("--covers", default=str(COVER_SOURCE), help="source of the cover points")
+    parser.add_argument("--covers", nargs="+", default=[str(COVER_SOURCE)], help="sources of the cover points")
     args = parser.parse_args()
     dat = args.dat or str(Path(args.info).with_suffix(".dat"))
 
@@ -102,6 +110,7 @@ def main():
         sys.exit("coverage: no rtl/ source in the coverage data")
 
     totals = {"lines": [0, 0], "branches": [0, 0]}
+    blocks = {name: {"lines": [0, 0], "branches": [0, 0]} for name, _ in BLOCKS}
     print(f"{'file':<26}{'lines':>16}{'branches':>16}")
     for source in sorted(set(lines) | set(branches)):
         hit_lines = [c for n, c in lines[source].items() if not excluded(regions, source, n)]
@@ -111,6 +120,8 @@ def main():
             covered = sum(1 for c in counts if c > 0)
             totals[name][0] += covered
             totals[name][1] += len(counts)
+            blocks[block_of(source)][name][0] += covered
+            blocks[block_of(source)][name][1] += len(counts)
             row.append(f"{covered}/{len(counts)}")
         print(f"{source:<26}{row[0]:>16}{row[1]:>16}")
         missed = [n for n, c in sorted(lines[source].items()) if c == 0 and not excluded(regions, source, n)]
@@ -118,6 +129,10 @@ def main():
             print("  lines not covered: " + ranges(missed))
 
     status = 0
+    for block, figures in blocks.items():
+        for name, (covered, total) in figures.items():
+            if total:
+                print(f"{block} {name}: {covered}/{total} = {100.0 * covered / total:.1f}%")
     for name, (covered, total) in totals.items():
         percent = 100.0 * covered / total if total else 0.0
         verdict = "ok" if percent >= args.min else f"below {args.min:g}%"
@@ -125,15 +140,25 @@ def main():
         if percent < args.min:
             status = 1
 
-    names = read_cover_names(args.covers)
+    names = []
+    sources = {}
+    for path in args.covers:
+        sources[path] = read_cover_names(path)
+        names += sources[path]
+    repeated = sorted({n for n in names if names.count(n) > 1})
+    if repeated:
+        sys.exit(f"coverage: cover point named twice: {', '.join(repeated)}")
     counts = read_cover_counts(dat)
     print(f"{'cover point':<34}{'hits':>12}")
     for name in names:
         print(f"{name:<34}{counts.get(name, 0):>12}")
     for name in sorted(set(counts) - set(names)):
-        print(f"{name:<34}{counts[name]:>12}  not in {Path(args.covers).name}")
+        print(f"{name:<34}{counts[name]:>12}  not in {', '.join(Path(p).name for p in args.covers)}")
     unmet = [n for n in names if counts.get(n, 0) == 0]
     hit = len(names) - len(unmet)
+    if len(sources) > 1:
+        for path, listed in sources.items():
+            print(f"{Path(path).name}: {sum(1 for n in listed if n not in unmet)}/{len(listed)} hit")
     print(f"cover points: {hit}/{len(names)} hit" + ("" if not unmet else ", not hit: " + ", ".join(unmet)))
     if unmet:
         status = 1

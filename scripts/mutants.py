@@ -15,9 +15,9 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 SEED_STRING = "anahuac-tiadc mutants"
-COPY_DIRS = ["rtl", "dv", "include", "scripts"]
+COPY_DIRS = ["rtl", "dv", "include", "scripts", "formal", "doc"]
 RESULT_LINE = re.compile(r"^(?:[A-Za-z-]+: *)?(\d+) passed, (\d+) failed")
-TEST_DIR = re.compile(r"^dv(/unit/[a-z0-9_]+)?$")
+TEST_DIR = re.compile(r"^dv(/eq)?(/unit/[a-z0-9_]+)?$")
 
 HEADER = """\
 # Deliberate test bugs. Each row is one fault that scripts/mutants.py applies
@@ -271,9 +271,11 @@ def draw(args):
     seed = seed_file()
     only = changed_lines(args.changed_since) if args.changed_since else None
 
-    pools = {"control": [], "data": [], "reset": []}
+    pools = {}
     candidates = {}
     files = sorted(p for p in (ROOT / "rtl").glob("tic_*.sv") if not p.name.endswith("_pkg.sv"))
+    if args.units:
+        files = [p for p in files if p.stem in args.units.split(",")]
     for path in files:
         rel = path.relative_to(ROOT).as_posix()
         for number, text, in_reset in logic_lines(path):
@@ -284,16 +286,29 @@ def draw(args):
                 continue
             key = f"{rel}:{number}"
             candidates[key] = (rel, number, text, in_reset, ops)
-            pools["reset" if in_reset else kind_of(text)].append(key)
+            group = path.stem if args.per_unit else "all"
+            pool = pools.setdefault(group, {"control": [], "data": [], "reset": []})
+            pool["reset" if in_reset else kind_of(text)].append(key)
+
+    # with --per-unit every unit draws an even share, so that a large unit cannot take the whole draw
+    shares = {group: args.count // len(pools) for group in pools} if pools else {}
+    for group in sorted(pools, key=lambda g: -sum(len(v) for v in pools[g].values()))[: args.count % max(1, len(pools))]:
+        shares[group] += 1
 
     # reset lines outnumber the rest, so they get a tenth of the draw
-    resets = args.count // 10
-    half = (args.count - resets) // 2
-    picked = (
-        shuf(pools["control"], half, seed)
-        + shuf(pools["data"], args.count - resets - half, seed)
-        + shuf(pools["reset"], resets, seed)
-    )
+    picked = []
+    for group in sorted(pools):
+        count = shares[group]
+        resets = count // 10
+        half = (count - resets) // 2
+        drawn = (
+            shuf(pools[group]["control"], half, seed)
+            + shuf(pools[group]["data"], count - resets - half, seed)
+            + shuf(pools[group]["reset"], resets, seed)
+        )
+        if len(drawn) < count:
+            print(f"mutants: {group} gave {len(drawn)} of its {count} rows")
+        picked += drawn
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for key in picked:
         rel, number, text, in_reset, ops = candidates[key]
@@ -470,7 +485,28 @@ def run(args):
 
 
 # parameters of the three CI builds for a unit's own proof
-PROOF_SETS = {"NUM_CH": ["8", "4", "16"], "DATA_W": ["12", "10", "14"], "DIFF_TAPS": ["15", "7", "23"]}
+PROOF_SETS = {
+    "NUM_CH": ["8", "4", "16"],
+    "DATA_W": ["12", "10", "14"],
+    "DIFF_TAPS": ["15", "7", "23"],
+    "IN_W": ["16", "10", "16"],
+    "EQ_SHAPES": ["3", "2", "3"],
+    "BASIS_TAPS": ["15", "7", "23"],
+}
+
+# a basis filter takes its order from its parent, so its rows are proven in the parent
+PROOF_TOPS = {"tic_eq_basis_fir": "tic_eq_basis"}
+
+
+def unit_sources(row):
+    for name in ("tic.f", "tic_eq.f"):
+        listed = [text.strip() for text in (ROOT / "rtl" / name).read_text().splitlines() if text.strip()]
+        if row["file"] in listed:
+            return listed
+    # the solve is in no file list until it is placed at the top
+    return ["rtl/tic_eq_pkg.sv", "rtl/tic_loop_recip.sv"] + sorted(
+        path.relative_to(ROOT).as_posix() for path in (ROOT / "rtl").glob("tic_eq_solve*.sv")
+    )
 
 EQUIV_SCRIPT = """\
 read_slang -D SYNTHESIS {gold} --top {unit} {params}
@@ -498,6 +534,31 @@ equiv_status -assert
 """
 
 
+# a fault in a constant function can leave the netlist exactly as it was, which needs no equiv run
+ELAB_SCRIPT = """\
+read_slang -D SYNTHESIS {sources} --top {unit} {params}
+hierarchy -top {unit}
+proc
+opt_clean
+write_rtlil {out}
+"""
+
+
+def netlist(sources, unit, params, out, env):
+    script = out.with_suffix(".ys")
+    script.write_text(ELAB_SCRIPT.format(sources=sources, unit=unit, params=params, out=out))
+    log = out.with_suffix(".log")
+    try:
+        proc = subprocess.run(
+            ["yosys", "-q", "-l", str(log), "-s", str(script)], env=env, capture_output=True, timeout=1200
+        )
+    except subprocess.TimeoutExpired:
+        return None
+    if proc.returncode:
+        return None
+    return [text for text in out.read_text().splitlines() if "attribute \\src" not in text]
+
+
 def unit_params(unit_file):
     text = unit_file.read_text()
     header = text[: text.find(");")]
@@ -514,16 +575,27 @@ def prove_row(row):
         return "error", f"line {row['line']} of {row['file']} no longer reads {row['old']!r}"
     lines[index] = re.match(r"^(\s*)", lines[index]).group(1) + row["new"] + "\n"
     target.write_text("".join(lines))
-    sources = [text.strip() for text in (ROOT / "rtl" / "tic.f").read_text().splitlines() if text.strip()]
+    sources = unit_sources(row)
     gold = " ".join(str(ROOT / name) for name in sources)
     gate = " ".join(str(dest / name) for name in sources)
-    names = unit_params(ROOT / row["file"])
+    top = PROOF_TOPS.get(row["unit"], row["unit"])
+    names = unit_params(ROOT / (row["file"] if top == row["unit"] else f"rtl/{top}.sv"))
     # abc hangs under a long TMPDIR, so yosys runs with the default one
     env = {key: value for key, value in os.environ.items() if key != "TMPDIR"}
+    same = True
+    for n in range(3):
+        params = " ".join(f"-G {name}={PROOF_SETS[name][n]}" for name in names)
+        gold_netlist = netlist(gold, top, params, dest / f"gold{n}.il", env)
+        gate_netlist = netlist(gate, top, params, dest / f"gate{n}.il", env)
+        if gold_netlist is None or gate_netlist is None or gold_netlist != gate_netlist:
+            same = False
+            break
+    if same:
+        return "equivalent", "netlist identical to the design's for the three CI builds"
     for n in range(3):
         params = " ".join(f"-G {name}={PROOF_SETS[name][n]}" for name in names)
         script = dest / f"equiv{n}.ys"
-        script.write_text(EQUIV_SCRIPT.format(gold=gold, gate=gate, unit=row["unit"], params=params))
+        script.write_text(EQUIV_SCRIPT.format(gold=gold, gate=gate, unit=top, params=params))
         log = dest / f"equiv{n}.log"
         try:
             proc = subprocess.run(
@@ -551,24 +623,30 @@ def equiv(args):
 
 
 def main():
+    global WORK
     parser = argparse.ArgumentParser(prog="mutants.py")
     parser.add_argument("--table", default=str(TABLE))
+    common = argparse.ArgumentParser(add_help=False)
+    common.add_argument("--work", default=str(WORK), help="folder of the copies, default build/mutants")
     sub = parser.add_subparsers(dest="mode", required=True)
-    draw_parser = sub.add_parser("draw")
+    draw_parser = sub.add_parser("draw", parents=[common])
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--changed-since", help="draw only from rtl lines changed since this git revision")
-    sub.add_parser("relocate", help="follow rows whose line moved to the one line that still reads the old text")
-    run_parser = sub.add_parser("run")
+    draw_parser.add_argument("--units", help="comma-separated units to draw from, default every unit")
+    draw_parser.add_argument("--per-unit", action="store_true", help="split the count evenly over the units")
+    sub.add_parser("relocate", parents=[common], help="follow rows whose line moved to the one line that still reads the old text")
+    run_parser = sub.add_parser("run", parents=[common])
     run_parser.add_argument("--units", help="comma-separated units, default the ready ones")
     run_parser.add_argument("--ids", help="comma-separated row ids")
     run_parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds per test")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_parser.add_argument("--opt", default="-O1", help="C++ optimisation of the top-level builds, empty for the usual")
     run_parser.add_argument("--update", action="store_true", help="write results into the status column")
-    equiv_parser = sub.add_parser("equiv", help="prove rows equivalent to the design with yosys")
+    equiv_parser = sub.add_parser("equiv", parents=[common], help="prove rows equivalent to the design with yosys")
     equiv_parser.add_argument("--ids", required=True, help="comma-separated row ids")
     equiv_parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
+    WORK = Path(args.work).resolve()
     if args.mode == "equiv":
         return equiv(args)
     if args.mode == "draw":

@@ -12,6 +12,9 @@ suites=(
   "dv-default|make -C dv run CFG=default SHARDS=3"
   "dv-small|make -C dv run CFG=small SHARDS=3"
   "dv-large|make -C dv run CFG=large SHARDS=3"
+  "eq-default|make -C dv/eq run CFG=default SHARDS=3 JOBS=3"
+  "eq-small|make -C dv/eq run CFG=small SHARDS=3 JOBS=3"
+  "eq-large|make -C dv/eq run CFG=large SHARDS=3 JOBS=3"
   "unit-diff|make -j3 -C dv/unit/diff test"
   "unit-loop|make -j3 -C dv/unit/loop test"
   "unit-coef|make -j3 -C dv/unit/coef test"
@@ -25,6 +28,9 @@ suites=(
   "unit-loop-solve|make -j3 -C dv/unit/loop_solve test"
   "unit-loop-epoch|make -j3 -C dv/unit/loop_epoch test"
   "coef-check|$python scripts/gen_diff_coef.py --check"
+  "eq-basis-check|$python scripts/gen_eq_basis.py --check"
+  "unit-eq-basis|make -C dv/eq/unit/basis test"
+  "unit-eq-solve|make -j3 -C dv/eq/unit/solve test"
   "est-tables-check|$python scripts/gen_est_tables.py --check"
 )
 
@@ -51,7 +57,7 @@ for entry in "${suites[@]}"; do
     sed -E 's/^([A-Za-z-]+: *)?//' || true)
 
   # the table checks are one test each, judged by the exit code
-  if [[ $name == coef-check || $name == est-tables-check ]]; then
+  if [[ $name == coef-check || $name == est-tables-check || $name == eq-basis-check ]]; then
     if ((rc == 0)); then count="1 passed, 0 failed"; else count="0 passed, 1 failed"; fi
   fi
 

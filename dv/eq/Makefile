@@ -52,7 +52,8 @@ VROOT := $(shell verilator --getenv VERILATOR_ROOT)
 # the rtl is verilated and compiled into a library of its own, so a change of
 # the testbench recompiles only the testbench
 VFLAGS := --cc --build -j $(JOBS) --top-module tic_eq_top
-VFLAGS += --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
+# an elaboration check of the rtl must stop the build even though lint warnings do not
+VFLAGS += --assert -Wall -Wno-fatal -Werror-USERERROR --x-assign unique --x-initial unique
 VFLAGS += -GNUM_CH=$(NUM_CH) -GIN_W=$(IN_W) -GEQ_SHAPES=$(EQ_SHAPES) -GBASIS_TAPS=$(BASIS_TAPS)
 VFLAGS += --Mdir $(OBJ)
 VFLAGS += -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
