@@ -31,6 +31,7 @@ suites=(
   "eq-basis-check|$python scripts/gen_eq_basis.py --check"
   "unit-eq-basis|make -C dv/eq/unit/basis test"
   "unit-eq-solve|make -j3 -C dv/eq/unit/solve test"
+  "unit-eq-coef|make -j3 -C dv/eq/unit/coef test"
   "est-tables-check|$python scripts/gen_est_tables.py --check"
 )
 

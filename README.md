@@ -5,7 +5,9 @@ time-interleaved 12-bit, 5.333 GS/s RF-sampling ADC. It corrects each
 sub-ADC's offset, gain and sampling-time skew on the live stream, 16 samples
 per 333.33 MHz word clock, with a latency of exactly 12 clocks in every mode,
 and it estimates those mismatches from the same stream: offsets on fixed
-windows, gain and skew from the cross-spectrum of short FFT blocks.
+windows, gain and skew from the cross-spectrum of short FFT blocks. Its
+first companion block, the bandwidth-mismatch equalizer `tic_eq_top`, is in the
+same repository and is described in its own section below.
 
 ```
             +-----------+  z, ovr, tag    +----------+  y, ovr, tag      o_data
@@ -40,9 +42,10 @@ windows, gain and skew from the cross-spectrum of short FFT blocks.
 - Offset loop on every eligible window, whose step ramps from 1 down to
   2^-KO (KO 8 at reset) after a cold start, so that it ends on the mean of
   every window since. Gain and skew from a spectral
-  estimator: blocks of 512 output samples are windowed (four-term
-  Blackman-Harris) and transformed (256-point complex FFT with block scaling
-  and a split stage), the
+  estimator: one block of 512 output samples every 1,024 word clocks is
+  windowed (four-term Blackman-Harris) and transformed (256-point complex FFT
+  with two butterflies per clock, block scaling and a split stage that writes
+  the spectrum in rows), the
   cross-spectrum of every spatial mode is summed with weights that favour bins
   whose image falls where the spectrum is empty, and at the end of each
   estimator epoch a 2 x 2 solve per mode and an inverse mode DFT give the
@@ -50,7 +53,9 @@ windows, gain and skew from the cross-spectrum of short FFT blocks.
   coefficient set, is in flight at an epoch end, lies in a blind qualifier
   block, or holds an invalid, bypassed or overrange word or a quiet
   sub-block. Cold and tracking steps, leakage, clamps, gain
-  referenced to the channel mean and mean skew held at zero.
+  referenced to the channel mean and mean skew held at zero. The estimator's
+  arrays (capture and FFT working memory, the two spectrum buffers, the
+  weights and `P`) are RAM macros behind `rtl/tic_ram_sp.sv`.
 - APB4 register file with foreground override, readback, statistics snapshot,
   sticky status and a level interrupt. The C header is `include/tic_regs.h`.
 - Parameters `NUM_CH` (4, 8, 16), `DATA_W` (10 to 14) and `DIFF_TAPS` (odd,
@@ -59,6 +64,7 @@ windows, gain and skew from the cross-spectrum of short FFT blocks.
 The specification is in `doc/` (reStructuredText): `interface.rst` for the
 ports and registers, `microarchitecture.rst`, `differentiator.rst`,
 `loop.rst`, `estimator.rst`, `verification.rst` and `design_review.rst`.
+The equalizer's pages begin with `eq_`.
 
 ## Build and test
 
@@ -77,10 +83,17 @@ make synth      # ASAP7 synthesis and timing at 3.0 ns, default and largest buil
 make pnr        # ASAP7 layout unit by unit
 make gates      # the synthesized default build in Icarus from unknown state, after its vectors through the RTL
 make study      # double-precision closed loop of the spectral gain and skew estimator
+make -C dv/study joint  # double-precision study of the joint solve of coupled modes
+make eq-study   # double-precision closed loop of the equalizer's estimator
+make synth-eq   # ASAP7 synthesis and timing of tic_eq_top at its default build
 ```
 
 The CI builds are the default (8, 12, 15), the smallest (4, 10, 7) and the
-largest (16, 14, 23). `.ci/run` installs what is missing and runs lint, elab,
+largest (16, 14, 23), and for the equalizer (NUM_CH, IN_W, EQ_SHAPES,
+BASIS_TAPS) the default (8, 16, 3, 15), the smallest (4, 10, 2, 7) and the
+largest (16, 16, 3, 23). `make lint`, `elab`, `test`, `formal`, `coverage`,
+`mutants` and `coef` cover both blocks, and the other targets are the
+engine's unless their comment names the equalizer. `.ci/run` installs what is missing and runs lint, elab,
 formal, coverage, mutants and test. The tools are Verilator 5.052, Yosys with
 read_slang, slang, Verible, SymbiYosys, g++ and python3 with NumPy.
 
@@ -104,10 +117,10 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | output against the double model, fixed coefficients | within 1 LSB | 1 LSB | `make test` (double_model) |
 | differentiator ripple at 15 taps, 0.02 to 0.40 fs | 0.699% | below 0.7% | `make coef` |
 | spectral path units against the bit-exact model | every bin, sum, weight, estimate and shadow write equal | bit-exact | `make test` (unit-est-fft, unit-est-xspec, unit-est-weight, unit-est-ctrl, unit-loop-solve, unit-loop-epoch) |
-| FFT against a double FFT, 25 seeds | at most 16.9 LSB of Y 2^E | below 32 LSB | `make -C dv/unit/est_fft test` |
-| cycles: transform (start to last bin) | 1,393 | 1,500 | `make -C dv/unit/est_fft test` |
-| cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 1,142, 2,002, 1,850 | 2,040 | `make -C dv/unit/est_xspec test` |
-| cycles: weight forming, NUM_CH 4, 8, 16 | 4,943, 4,763, 4,403 | 6,000 | `make -C dv/unit/est_weight test` |
+| FFT against a double FFT, seeds 1 to 25, NUM_CH 4, 8, 16 | at most 17.6 LSB of Y 2^E | below 32 LSB | `make -C dv/unit/est_fft test SEED=<n>` |
+| cycles: transform (start to last row), NUM_CH 4, 8, 16 | 720, 720, 722 | 992, so one block every 1,024 word clocks | `make -C dv/unit/est_fft test` |
+| cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 500, 480, 440 | 900 | `make -C dv/unit/est_xspec test` |
+| cycles: weight forming, NUM_CH 4, 8, 16 | 1,368, 1,292, 1,188 | `T_form` of the specification, exactly | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 200, 448, 1,136 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 2 min 36 s in `make formal-full` and 5 min 30 s beside the CI tests, the others at most 1 min | all pass | `make formal` |
 | the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 5 min 50 s | all pass | `make formal-full` |
@@ -124,8 +137,12 @@ Cold starts with random mismatches over the full offset and gain range and
 entry gives the worst probe at its band's centre and edges, and the figure in
 brackets is the worst probe of the row over the whole band from 0.02 to
 0.40 fs. A tone entry gives its own spurs. Each row is one perf test, run as
-`make -C dv run CFG=<build> PERF=1 TEST=<test>` on the RTL of this release,
-with the RTL equal to the model in every case. Bold entries miss the target.
+`make -C dv run CFG=<build> PERF=1 TEST=<test>` on the RTL of release 1.1,
+whose estimator took one block every 2,048 word clocks, with the RTL equal to
+the model in every case. These perf tests were not run again on this RTL,
+which takes one block every 1,024 word clocks. The bit-exact closed loop of
+the new timeline gives its own figures for the default build in
+`doc/estimator.rst` (Parameters). Bold entries miss the target.
 
 | Test | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
 |---|---|---|---|
@@ -250,11 +267,16 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
   limits of 157 and 13. Every other blind input stays within the limits,
   the spur target returned within 2^24 samples after every case (worst
   -76.9 dBFS), and the small build passes the whole test.
-- The study's choice of one block per 1,024 word slots is not built, because
-  it needs twice the transform and cross-spectral rate. With the block's
-  2,048 slots the study misses drift with noise at (8, 12, 15) (-60.5
-  against -66 dBFS) and is 0.3 dB from the target on the whole band
-  (`make study SET=taper BUILDS=1`).
+- The use case 2 tables above and the perf figures below are those of the
+  2,048-slot estimator of release 1.1. On this RTL only the default build's
+  drift tests were run: `drift_noise_wide` (0.02 to 0.40 fs) and
+  `drift_noise_fs16` (fs/16 wide at 0.20 fs) stay at -68.6 and -80.0 dBFS
+  at worst over their 2^25 samples, against -66 (perf). The study at 1,024
+  slots (`make study`, `doc/estimator.rst`) finds no reset values that meet
+  every target: longer epochs with half steps give use case 2 its 6 dB of
+  margin but leave the tone drift at -65.0 to -65.8 dBFS, and on noise no
+  schedule keeps the worst window of the drift below -66 dBFS in the study.
+  The reset values stay those of release 1.1.
 - A capture is dropped when one of its 32 words is invalid, so a stream
   with `i_valid` low on one word in ten never holds a whole capture, and gain
   and skew are never updated. `converge_drop` (perf, seed 1) leaves the
@@ -270,8 +292,14 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
   --tone 0.054703 --kg-cold 0 --ks-cold 0 --kg 0 --ks 0 --trace --samples
   67108864`) cuts the largest gain residual from 3% to 1,898, 429 and 134
   ppm over its first three updates, and the largest skew residual from a
-  drawn 0.5% to 0.52%, 0.12% and 0.066% of a sample period. Why the skew
-  barely moves at the first update was not traced.
+  drawn 0.5% to 0.52%, 0.12% and 0.066% of a sample period. The same start
+  in double precision (`make -C dv/study joint JOINT=step`) moves skew from
+  0.461% to 0.542% at the first update as well, so the arithmetic of the
+  block is not the cause. With no skew in the converter the first update
+  still estimates skews up to 0.54%, and a third of the gains shrinks that
+  8.2 times, so the first skew estimate carries an error quadratic in the
+  gain residual. The second update is accurate. A single full step from a
+  3% start therefore cannot meet -72 dBFS on this low tone.
 - Two tones whose difference or sum is fs/NUM_CH bias gain and skew, and no
   blind test catches them. `est_two_tone_on_mode` (perf, seed 1) leaves
   -47.7 (difference) and -34.8 dBFS (sum) at the default build, -50.8 and
@@ -282,9 +310,6 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
   set STICKY_MISC.CLAMP_OFF (`cold_offset_range_large`, perf). With signal
   at a multiple of fs/NUM_CH the first update can be far off
   (`cold_offset_range_on_mode`, perf).
-- The model takes the lengths of the cross-spectral pass and of weight
-  forming from the unit benches, so a change of either needs the model's two
-  tables changed with it.
 - The tests of `make perf` (seed 1, every CI and perf test of a build) fail
   6 of 89 at the default build, 8 of 84 at the large and 7 of 84 at the
   small build. Each failure is one of the items above: the bold entries of
@@ -293,24 +318,38 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
   and `cold_offset_range_on_mode`. `est_full_step_w20` was run again after
   its cycle limit was raised, alone at each build. Every other perf test
   passes.
-- Layout (`make pnr UNIT=<unit>`, default build, WC and BC) of the units
-  changed in this release: `tic_qual` (with the 13-bit statistics delay)
-  routes 35,004 nets with 0 DRC errors, +798.2 ps setup and +21.4 ps hold
-  slack, and `tic_est_weight` with 0 DRC errors, +1,513.7 ps and +22.4 ps.
-  `tic_est_fft` routes 22,596 nets with 0 DRC errors and +1,096.2 ps setup
-  slack, but misses hold by 3.9 ps at the BC corner, from a capture register
-  to the write data of its `fakeram7_64x256` (`make pnr` fails on it). The
-  flow's hold repair has no margin set for the macro inputs, and a run with
-  one was not made. `tic_stats` has never been routed whole: its release 1.0
+- Layout (`make pnr UNIT=<unit>`, default build, WC and BC) of release 1.1:
+  `tic_qual` (with the 13-bit statistics delay) routes 35,004 nets with 0 DRC
+  errors, +798.2 ps setup and +21.4 ps hold slack. The estimator's units of
+  this release (`tic_est_fft`, `tic_est_xspec`, `tic_est_weight`,
+  `tic_est_ctrl`) have not been laid out. Synthesized alone at 3.0 ns (the
+  synthesis step of `make pnr UNIT=tic_est_fft`) the new `tic_est_fft` has 45,575 cells and +1,091.4 ps of setup slack at NUM_CH 8
+  and 46,360 cells and +1,209.7 ps at NUM_CH 16, with one `fakeram7_64x256`.
+  The transform of release 1.1 missed hold by 3.9 ps at the BC corner on a
+  path to the write data of its macro, and no hold margin for the macro
+  inputs has been set in the flow configuration. `tic_stats` has never been routed whole: its release 1.0
   netlist reached 19.7 GB in the detailed router with three threads, beyond
   the machine's 23 GB, so its spectral path is laid out unit by unit, and
   `tic_est_xspec`, `tic_est_ctrl` and the rest of `tic_stats` have not been
   laid out. `tic_loop` was not laid out again; its earlier run had 6,348
   violations after 51 minutes.
-- `tic_est_xspec` keeps its two spectrum buffers and its weights in
-  flip-flops (each bank is at most 4,096 bits), 154,253 cells at the default
-  build, more than half of the spectral path. A split stage that emits bins
-  in the order of the pass would let the buffers move to RAM macros.
+- Noise that covers a multiple of fs/NUM_CH bounds any unbiased estimate of
+  the offset line there at -69.2, -63.2 and -57.2 dBFS for bands fs/16,
+  fs/64 and fs/256 wide after 2^24 samples, and the 7-tap differentiator
+  bounds the skew correction of the small build over a wide band at -50.8
+  to -56.8 dBFS at 0.40 fs (`doc/estimator.rst`, Limits). The figures of the
+  0.37 fs bands and of the small build's wide bands above stand beside
+  these bounds.
+- The joint minimum-norm solve of coupled modes (`doc/estimator.rst`,
+  Coupled modes) is modelled in double precision only (`make -C dv/study
+  joint`); its RTL and bit-exact model are not built. In the model,
+  with two lines, a 30 dB relation level and RIDGE 3, the shared-bin tones
+  of DR-20 reach -74.1 dBFS at NUM_CH 8 and -74.4 at 16 over six seeds, two
+  tones on a mode -81.5 and -84.9, and noise converges as fast as with the
+  per-mode solve. It misses tones within half a bin of a shared bin (-39.4
+  to -39.8 dBFS, the exact joint fit too) and the use case 4 limit on
+  fs/16, 3 fs/16, 5 fs/16, fs/32 and 3 fs/32 (fs/32 moves gain 22,111
+  units against 157), and only two lines fit the run's budget at NUM_CH 16.
 - Under synthesis `tic_ram_sp` keeps a copy of the last word read (336
   flip-flops in `tic_est_fft`), because the macro drives unknown data in
   cycles without a read. The flow's behavioural model of the macros writes
@@ -324,3 +363,104 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
   minutes in another, so CI relies on `swap_window` with `spacing`.
 - The formal wrappers bind to internal signal names of `tic_coef`,
   `tic_ingest` and `tic_diff`, so a rename breaks the proofs.
+
+## Bandwidth-mismatch equalizer
+
+`tic_eq_top` is the first companion block. It corrects the frequency-dependent
+gain and phase mismatch between the sub-ADCs of a time-interleaved converter,
+mostly that of their front-end bandwidths, on the same 16-sample word stream
+as the engine, either alone on the converter's output or behind `tic_top`.
+Each output sample is its input less a weighted sum of fixed basis filters,
+with one coefficient per channel and order. In this release the coefficients
+are written by firmware. The estimator, the qualifier and the tracking loop
+are not yet part of the block (known issues below).
+
+```
+            +-------------+  x, ovr, valid  +-------------+  x, b_1..b_P  +-------------+  y     o_data
+ i_data --->| tic_eq_in   |---------------->| tic_eq_basis|-------------->| tic_eq_apply|-----> o_ovr
+ i_ovr      +-------------+                 +-------------+               +-------------+        o_valid
+ i_valid                                                                     ^ c_m,p, set
+            +-------------+                                                  |
+            | tic_eq_coef |--------------------------------------------------+
+            +-------------+
+                ^  fg values, apply, mode
+            +-------------+
+ APB4 <---->| tic_eq_regs |
+ o_irq <----+-------------+
+```
+
+### Features
+
+- Correction `y = x - sum_p c_{m,p} b_p` per sample of channel `m`, with
+  orders 0 (gain, `b_0 = x`), 1 (skew, the engine's minimax differentiator)
+  and 2 to `EQ_SHAPES + 1`, real FIRs whose response approximates
+  `u / (1 + u)`, `u = j f / f_s`, at shape poles of 0.8, 1.1 and 1.5 fs
+  (0.8 and 1.5 fs at `EQ_SHAPES` 2). The filters run over the interleaved
+  stream across word boundaries with one word of lookahead and share one set
+  of neighbour sums per lane. They are constant carry-save trees from one
+  generated table (`scripts/gen_eq_basis.py`, `make coef`).
+- Latency of exactly 10 word clocks in bypass, frozen and tracking mode at
+  every build. Bypass is an exact left shift by `16 - IN_W`.
+- Coefficients of 18 bits with 2^-20 resolution and a clamp per order. An
+  APB apply of the foreground values changes every coefficient of every
+  channel at one word boundary, and a swap counter travels with the words.
+  The bank keeps a loop state and takes loop commits only when their swap and
+  tracking tags still match, which its unit bench and a proof check.
+- APB4 register file with identity, mode, apply, foreground and active
+  coefficients, swap counter, status, sticky overrange and saturation per
+  channel and a level interrupt. The C header is `include/tic_eq_regs.h`.
+- `tic_eq_solve`, the per-mode LDL^T with a ridge, inverse mode DFT without
+  mode 0, steps with a cold schedule, leakage, clamps, mean removal and
+  CONVERGED, is built and tested by its own bench. It is instantiated at the
+  top together with the estimator.
+- Parameters `NUM_CH` (4, 8, 16), `IN_W` (10 to 16), `EQ_SHAPES` (2, 3) and
+  `BASIS_TAPS` (odd, 7 to 23).
+
+The specification is `doc/eq_interface.rst` (ports and registers),
+`doc/eq_datapath.rst`, `doc/eq_solve.rst`, `doc/eq_estimator.rst` (the
+estimator's design and its study) and `doc/eq_verification.rst`.
+
+### Measured results
+
+| What | Measured | Target | Make target (test) |
+|---|---|---|---|
+| latency, every mode, CI builds | 10 cycles | 10, same in every mode | `make test` (eq-*: latency_modes, latency_single_words) |
+| output against the bit-exact model, random foreground sets and applies | bit-exact, CI builds | bit-exact | `make test` (eq-*: exact_random_sets, exact_tones_noise, exact_extremes) |
+| output against the double-precision correction, fixed coefficients | within 0.506 LSB | 1 LSB | `make test` (eq-*: double_model) |
+| firmware: registers, strobes, errors, freeze, override, readback, reset under traffic, first cycle after reset, APB wait states | 30 of 30 tests at each CI build | all pass | `make test` (eq-default, eq-small, eq-large) |
+| datapath units against an integer and a double reference | 27 of 27 | all pass | `make -C dv/eq/unit/basis test` |
+| solve against its reference, the independent model and a double LDL^T | 42 of 42 at each of seeds 1 to 40 | all pass | `make -C dv/eq/unit/solve test` |
+| solve run, (NUM_CH, EQ_SHAPES) (4, 2), (8, 3), (16, 3) | 950, 2,780, 6,184 cycles | one shortest epoch, 16,384 | `make -C dv/eq/unit/solve test` |
+| coefficient bank: swaps, commits, tags | 33 of 33 | all pass | `make -C dv/eq/unit/coef test` |
+| proofs of latency and the atomic swap | eq_latency, eq_swap, eq_swap_coef pass | all pass | `make formal` |
+| shape error over 0.02 to 0.40 fs, 15 taps, poles 0.8, 1.1, 1.5 fs | 1.81e-3, 1.51e-3, 1.23e-3 | reported | `make coef` |
+| estimator and loop in double precision, wide band from cold, default build, worst of poles 0.8, 1.0, 1.5 fs | -59.4 dBFS within 2^25 samples | -80 dBFS | `make eq-study SET=final` (with `STUDY_FP=1`) |
+
+### Known issues
+
+- The estimator (`tic_eq_est`), the qualifier (`tic_eq_qual`) and the loop's
+  wiring at the top are not built, so tracking mode behaves as frozen mode
+  and no loop commit is ever presented. The transform and pass that the
+  estimator reuses now take one block every 1,024 word clocks.
+- Two designs of the estimator were tried in the double-precision study
+  (`make eq-study`, `doc/eq_estimator.rst`), and neither meets the
+  equalizer's targets. A mode's image is visible only where it lands on empty
+  spectrum, at most 124 of 512 bins, and the fit is extrapolated from that
+  strip across the band. The best design found (the exact one-pole
+  shapes fitted per mode and projected onto the basis) leaves -59.4,
+  -54.2 and -57.3 dBFS on the wide band at the default, small and large
+  builds against -80, at worst -71.3, -57.4 and -69.3 dBFS on the partial
+  bands, -60.8, -52.3 and -58.3 dBFS with no pole spread against -72, and
+  -59.3 and -60.3 behind the engine against -80. Even noiseless the fixed point of
+  either design sits within 3 dB of these figures at the default and large
+  builds, so no step or epoch setting can meet the targets. A fit over the
+  whole band would reach -83 to -93 dBFS, but the estimator has no view of
+  the images under the signal. The hold rules meet their 1% limit on a
+  tone, two tones, silence and overrange bursts in the study.
+- At `BASIS_TAPS` 7 the best fit of the basis itself is -59.5 dBFS at worst
+  on the wide band, -73.0 at 11 taps and -82.3 at 15, so the smallest CI build
+  cannot reach -80 dBFS whatever the estimator.
+- APPLY and STATUS.APPLY_PENDING are set for one cycle only, because an apply
+  takes effect at the next word boundary, so no APB read returns them high.
+- The basis bench takes about 14 minutes of CI time, most of it in compiling
+  the largest build.
