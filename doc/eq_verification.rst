@@ -314,3 +314,45 @@ also pass with run seeds 2 to 11 at every build.
 Not yet verified at the top: the estimator, the qualifier and the loop, which
 this release does not contain, and so the commit rows of the events table,
 STATUS.DISCARDED and the integration of ``tic_eq_solve``.
+
+Coverage and planted faults
+---------------------------
+
+``make coverage`` builds ``tic_eq_top`` at its three CI builds with line,
+branch and user coverage, runs these tests, runs the benches of
+``tic_eq_coef`` and ``tic_eq_solve`` with coverage as well (the top ties the
+loop side of the bank off and does not yet place the solve), and merges the
+data with the engine's. The cover points are the ``cp_eq_`` properties of
+``dv/eq/cover``, bound into the design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Cover points
+   * - stream
+     - a word in each mode, a word entering and leaving bypass, a bypass or
+       set change between two words, a word in the first cycle after reset,
+       a word in flight when reset falls, overrange on a valid and on an
+       invalid word, on every channel
+   * - swap
+     - an apply in each mode, an apply write without byte 0, a wrap of the
+       swap counter, a commit taken, a commit refused for its tag, its mode or
+       a pending apply, a commit in the cycle of an apply write, tracking left
+   * - output
+     - saturation at both rails on every channel, STICKY_OSAT of every channel
+   * - APB
+     - a read, a write, back-to-back transfers, partial strobes, each cause
+       of PSLVERR, a setup in the first cycle after reset, a transfer cut by
+       reset, an access held through reset, a W1C write meeting an event,
+       an IRQ_EN write meeting an event, the interrupt rising, reset with the
+       interrupt high and with an apply pending
+   * - solve (its bench)
+     - a commit, a run with no commit, a held mode, a disabled order, a
+       clamp, CONVERGED, a cold restart
+
+The equalizer's rows of ``dv/mutants/mutants.tsv`` (deliberate test bugs,
+applied to copies by ``make mutants``) were drawn by the script across
+``tic_eq_in``, ``tic_eq_basis``, ``tic_eq_basis_fir``, ``tic_eq_apply``,
+``tic_eq_coef``, ``tic_eq_regs`` and ``tic_eq_solve``, seven in control logic
+and eight in data, each with the test that catches it.

@@ -460,6 +460,13 @@ estimator's design and its study) and `doc/eq_verification.rst`.
 - At `BASIS_TAPS` 7 the best fit of the basis itself is -59.5 dBFS at worst
   on the wide band, -73.0 at 11 taps and -82.3 at 15, so the smallest CI build
   cannot reach -80 dBFS whatever the estimator.
+- `make synth-eq` was run on `tic_eq_solve` alone (NUM_CH 8, EQ_SHAPES 3):
+  86,995 cells, +439.5 ps of setup slack from its sum input (timed with the
+  SDC's 900 ps input delay) and +980.9 ps from register to register. The
+  synthesis of `tic_eq_top` was stopped unfinished after about two hours in
+  ABC, so the datapath's cells and slack are not known. Stage 8 of
+  `tic_eq_apply` subtracts five 43-bit products in one carry-save tree and
+  one add, the first place to look when it is timed.
 - APPLY and STATUS.APPLY_PENDING are set for one cycle only, because an apply
   takes effect at the next word boundary, so no APB read returns them high.
 - The basis bench takes about 14 minutes of CI time, most of it in compiling
