@@ -45,7 +45,8 @@ module tic_est_fft
   localparam int SPLIT_GROUPS = WORDS / 2 + 1;
   localparam int SPLIT_LAST_SLOTS = (NUM_CH == 16) ? 4 : 2;
   localparam logic [TAU_W-1:0] WINDOW_LAST = TAU_W'(READ_CYCLES + WIN_ISSUE + WIN_LATENCY - 1);
-  localparam logic [TAU_W-1:0] STAGE_LAST = TAU_W'(4 * STAGE_GROUPS + PAIR_ISSUE + BFLY_LATENCY - 1);
+  localparam logic [TAU_W-1:0] STAGE_LAST =
+      TAU_W'(4 * STAGE_GROUPS + PAIR_ISSUE + BFLY_LATENCY - 1);
   localparam logic [TAU_W-1:0] SPLIT_LAST =
       TAU_W'(4 * (SPLIT_GROUPS - 1) + PAIR_ISSUE + SPLIT_LAST_SLOTS + BFLY_LATENCY);
 
