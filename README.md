@@ -85,7 +85,7 @@ make gates      # the synthesized default build in Icarus from unknown state, af
 make study      # double-precision closed loop of the spectral gain and skew estimator
 make -C dv/study joint  # double-precision study of the joint solve of coupled modes
 make eq-study   # double-precision closed loop of the equalizer's estimator
-make synth-eq   # ASAP7 synthesis and timing of tic_eq_top at its default build
+make synth-eq   # ASAP7 synthesis and timing of tic_eq_top and tic_eq_solve, default build
 ```
 
 The CI builds are the default (8, 12, 15), the smallest (4, 10, 7) and the
@@ -122,13 +122,13 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 500, 480, 440 | 900 | `make -C dv/unit/est_xspec test` |
 | cycles: weight forming, NUM_CH 4, 8, 16 | 1,368, 1,292, 1,188 | `T_form` of the specification, exactly | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 200, 448, 1,136 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
-| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 2 min 36 s in `make formal-full` and 5 min 30 s beside the CI tests, the others at most 1 min | all pass | `make formal` |
+| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 11 min 18 s beside the CI tests and coverage, the others at most 2 min 4 s | all pass | `make formal` |
 | the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 5 min 50 s | all pass | `make formal-full` |
-| the tests not limited to a CI build, at the nine sets of the sweep | 56 of 56 at each set | all pass | `make sweep` |
-| RTL line and branch coverage, three CI builds | 99.2% and 98.2% | 90% | `make coverage` |
+| the tests not limited to a CI build, at the nine sets of the sweep, release 1.1 (not run on this release) | 56 of 56 at each set | all pass | `make sweep` |
+| RTL line and branch coverage, three CI builds | 99.1% and 98.4% (with the equalizer's, 99.2% and 98.3% of rtl/) | 90% | `make coverage` |
 | cover points of the test plan | 58 of 58 hit | all | `make coverage` |
-| synthesized default build in Icarus from unknown state | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles, in 72 minutes | both checks pass | `make gates` |
-| planted faults (deliberate test bugs on copies) | 53 killed, 1 proven equivalent, 2 waived of 56 | all killed or proven equivalent, at most 2 waived | `make mutants` |
+| synthesized default build in Icarus from unknown state, netlist of release 1.1 (not run on this release's) | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles, in 72 minutes | both checks pass | `make gates` |
+| planted faults (deliberate test bugs on copies) | 50 killed, 1 proven equivalent, 2 waived of 53 (three rows left the table with their lines in the rewritten estimator) | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
 ### Use case 2 on the RTL
 
@@ -194,32 +194,40 @@ WC corner, with an ideal clock at 3.0 ns. The units and the four estimator
 modules inside `tic_stats` are kept by name, so each cell count is the
 module's own, without the modules below it. A RAM macro counts as one cell.
 The slack of a unit is the worst over the register and macro inputs inside
-it, so the `tic_stats` figure includes its estimator modules.
+it, so the `tic_stats` figure includes its estimator modules. The default
+build of this release was synthesized (`make synth-set-8-12-15`), and the
+last column gives release 1.1 for comparison. The largest build was not
+synthesized again; at release 1.1 it had 739,577 cells with every slack
+positive.
 
-| Module | Cells (8, 12, 15) | Setup slack (8, 12, 15) | Cells (16, 14, 23) | Setup slack (16, 14, 23) |
-|---|---|---|---|---|
-| `tic_ingest` | 36,689 | +1,410.3 ps | 45,922 | +1,322.3 ps |
-| `tic_diff` | 82,357 | +1,492.3 ps | 109,031 | +1,417.3 ps |
-| `tic_stats` | 75,989 | +1,101.4 ps | 103,909 | +1,337.6 ps |
-| `tic_est_ctrl` (in `tic_stats`) | 67,178 | +1,101.4 ps | 124,774 | +1,470.9 ps |
-| `tic_est_fft` (in `tic_stats`) | 22,077 | +1,468.7 ps | 22,217 | +1,454.0 ps |
-| `tic_est_xspec` (in `tic_stats`) | 154,253 | +1,352.1 ps | 196,207 | +1,337.6 ps |
-| `tic_est_weight` (in `tic_stats`) | 4,046 | +2,207.5 ps | 4,033 | +2,107.8 ps |
-| `tic_qual` | 18,086 | +1,393.2 ps | 20,177 | +1,347.7 ps |
-| `tic_qual_sub` (in `tic_qual`) | 13,564 | | 17,610 | |
-| `tic_loop` | 49,326 | +1,061.0 ps | 65,249 | +1,334.9 ps |
-| `tic_coef` | 8,469 | +1,767.2 ps | 15,844 | +1,780.7 ps |
-| `tic_regs` | 8,292 | +1,163.1 ps | 14,583 | +1,089.1 ps |
-| `tic_top` | 21 | | 21 | |
-| whole block | 540,347 | | 739,577 | |
-| inputs to outputs | | +311.5 ps | | +223.6 ps |
+| Module | Cells | Setup slack | Cells at release 1.1 |
+|---|---|---|---|
+| `tic_ingest` | 36,689 | +1,410.3 ps | 36,689 |
+| `tic_diff` | 82,357 | +1,492.3 ps | 82,357 |
+| `tic_stats` | 76,131 | +1,059.7 ps | 75,989 |
+| `tic_est_ctrl` (in `tic_stats`) | 67,121 | +1,059.7 ps | 67,178 |
+| `tic_est_fft` (in `tic_stats`) | 45,983 | +1,250.2 ps | 22,077 |
+| `tic_est_xspec` (in `tic_stats`) | 118,347 | +1,398.4 ps | 154,253 |
+| `tic_est_weight` (in `tic_stats`) | 15,037 | +1,785.1 ps | 4,046 |
+| `tic_qual` | 18,086 | +1,494.1 ps | 18,086 |
+| `tic_qual_sub` (in `tic_qual`) | 14,193 | | 13,564 |
+| `tic_loop` | 49,297 | +1,012.8 ps | 49,326 |
+| `tic_coef` | 8,469 | +1,767.2 ps | 8,469 |
+| `tic_regs` | 8,292 | +1,163.1 ps | 8,292 |
+| `tic_top` | 21 | | 21 |
+| whole block | 540,023 | | 540,347 |
+| inputs to outputs | | +311.5 ps | |
 
-Both builds have five macros: two `fakeram7_128x64` and one `fakeram7_64x256`
-in `tic_est_fft`, and two `fakeram7_256x32` in `tic_est_weight`. Every slack
-is positive. The worst paths of `tic_coef` and `tic_regs` start at the APB
-inputs, and their register-to-register slack is +2,480.6 and +2,132.0 ps at
-the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
-48 minutes on the default build and 64 on the largest.
+The default build has six `fakeram7_64x256`: one in `tic_est_fft` (capture
+and FFT working memory), three in `tic_est_xspec` (the two spectrum buffers
+and the weights) and two for `P` in `tic_est_weight`. Every slack is
+positive. `tic_est_xspec` keeps 6,698 flip-flops, most of them in the
+pipelines of its pair lanes, which with their multipliers now dominate it.
+The transform doubled in size for its second butterfly and `tic_est_weight`
+nearly quadrupled for its four dividers. The worst paths of `tic_coef` and
+`tic_regs` start at the APB inputs, and their register-to-register slack is
++2,480.6 and +2,132.0 ps. Yosys took about 2 hours 15 minutes on the default
+build beside other runs (48 minutes alone at release 1.1).
 
 ## Known issues
 
@@ -331,8 +339,12 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
   netlist reached 19.7 GB in the detailed router with three threads, beyond
   the machine's 23 GB, so its spectral path is laid out unit by unit, and
   `tic_est_xspec`, `tic_est_ctrl` and the rest of `tic_stats` have not been
-  laid out. `tic_loop` was not laid out again; its earlier run had 6,348
-  violations after 51 minutes.
+  laid out. `tic_loop` (`make pnr UNIT=tic_loop`, default build) passes
+  placement, clock tree and global routing with no setup or hold violation
+  after repair, but its detailed routing had 8,046 violations after its
+  first pass and 6,036 at 60% of its second, after about two and a half
+  hours, and was stopped there. An earlier run had 6,348 violations after
+  51 minutes.
 - Noise that covers a multiple of fs/NUM_CH bounds any unbiased estimate of
   the offset line there at -69.2, -63.2 and -57.2 dBFS for bands fs/16,
   fs/64 and fs/256 wide after 2^24 samples, and the 7-tap differentiator
@@ -358,6 +370,10 @@ the default build and +2,493.9 and +2,106.4 ps at the largest. Yosys takes
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
+- `.ci/run` took 58 minutes on a clean clone, against an aim of about half
+  an hour. The planted faults take about 30 minutes of it, because every
+  equalizer row builds the whole equalizer, and the equalizer's basis bench
+  about 14 minutes, most of it in compiling the largest build.
 - The uncut swap proof has finished in 2 to 6 minutes in six runs (5 min
   50 s in the last `make formal-full`) and had not finished after 12
   minutes in another, so CI relies on `swap_window` with `spacing`.
@@ -432,7 +448,10 @@ estimator's design and its study) and `doc/eq_verification.rst`.
 | solve against its reference, the independent model and a double LDL^T | 42 of 42 at each of seeds 1 to 40 | all pass | `make -C dv/eq/unit/solve test` |
 | solve run, (NUM_CH, EQ_SHAPES) (4, 2), (8, 3), (16, 3) | 950, 2,780, 6,184 cycles | one shortest epoch, 16,384 | `make -C dv/eq/unit/solve test` |
 | coefficient bank: swaps, commits, tags | 33 of 33 | all pass | `make -C dv/eq/unit/coef test` |
-| proofs of latency and the atomic swap | eq_latency, eq_swap, eq_swap_coef pass | all pass | `make formal` |
+| proofs of latency, the atomic swap, the commit rules and the register file | eq_latency, eq_swap, eq_swap_coef and eq_regs pass, unbounded, 1 min 1 s, 6 min 59 s, 8 min 15 s and 43 s beside the CI tests | all pass | `make formal` |
+| RTL line and branch coverage, three CI builds and the coefficient bank and solve benches | 99.2% and 98.2% | 90% | `make coverage` |
+| cover points of the test plan | 53 of 53 hit | all | `make coverage` |
+| planted faults (deliberate test bugs on copies) | 14 killed, 1 proven equivalent of 15 | all killed or proven equivalent | `make mutants` |
 | shape error over 0.02 to 0.40 fs, 15 taps, poles 0.8, 1.1, 1.5 fs | 1.81e-3, 1.51e-3, 1.23e-3 | reported | `make coef` |
 | estimator and loop in double precision, wide band from cold, default build, worst of poles 0.8, 1.0, 1.5 fs | -59.4 dBFS within 2^25 samples | -80 dBFS | `make eq-study SET=final` (with `STUDY_FP=1`) |
 
@@ -469,5 +488,3 @@ estimator's design and its study) and `doc/eq_verification.rst`.
   one add, the first place to look when it is timed.
 - APPLY and STATUS.APPLY_PENDING are set for one cycle only, because an apply
   takes effect at the next word boundary, so no APB read returns them high.
-- The basis bench takes about 14 minutes of CI time, most of it in compiling
-  the largest build.
