@@ -80,6 +80,7 @@ module tic_eq_regs
   logic     [             31:0]                             rd_data_r;
   logic                                                     setup;
   logic                                                     access;
+  logic                                                     orphan;
   logic                                                     rd_first;
   logic                                                     rd_done;
   logic                                                     wr_fire;
@@ -192,14 +193,16 @@ module tic_eq_regs
   assign rd_first = access & ~i_pwrite & ~rd_wait_r;
   assign rd_done = access & ~i_pwrite & rd_wait_r;
   assign wr_fire = access & i_pwrite;
+  assign orphan = i_rst_n & i_psel & i_penable & ~xfer_r;
   assign wr_err = sel_ro | ~sel_legal;
   assign wr_en = wr_fire & ~wr_err;
 
-  assign o_pready = wr_fire | rd_done;
-  assign o_pslverr = (wr_fire & wr_err) | (rd_done & rd_err_r);
+  // an access phase without a setup phase of its own was cut by reset, and it is ended
+  // at once with an error and no effect, because the master holds it until PREADY
+  assign o_pready = wr_fire | rd_done | orphan;
+  assign o_pslverr = (wr_fire & wr_err) | (rd_done & rd_err_r) | orphan;
   assign o_prdata = rd_done ? rd_data_r : '0;
 
-  // an access phase counts only after its own setup phase, so a transfer cut by reset is dropped
   always_comb begin
     xfer_nxt = xfer_r;
     if (setup) begin
@@ -328,7 +331,7 @@ module tic_eq_regs
   a_prdata_only_on_read :
   assert property (@(posedge i_clk) (o_prdata != '0) |-> o_pready && !i_pwrite);
   a_read_one_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && !i_pwrite |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && !i_pwrite && xfer_r |-> $past(
       i_psel && i_penable && !i_pwrite && !o_pready
   ));
   a_write_no_wait :
