@@ -48,4 +48,3 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
-export PRE_RESIZE_TCL = $(TIC_SYN_DIR)/time_reset.tcl

@@ -18,6 +18,3 @@ set_output_delay -min -20 -clock i_clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]
 
-# The reset is one unbuffered net until placement builds its tree, so it is left
-# untimed until then. syn/time_reset.tcl times it again from the resizing step.
-set_false_path -from [get_ports i_rst_n]

@@ -14,10 +14,12 @@ TIC_PARAMS_tic_ingest = NUM_CH $(TIC_NUM_CH) DATA_W $(TIC_DATA_W)
 TIC_PARAMS_tic_diff = NUM_CH $(TIC_NUM_CH) DIFF_TAPS $(TIC_DIFF_TAPS)
 TIC_PARAMS_tic_stats = NUM_CH $(TIC_NUM_CH)
 TIC_PARAMS_tic_qual = NUM_CH $(TIC_NUM_CH)
-TIC_PARAMS_tic_loop = NUM_CH $(TIC_NUM_CH)
+TIC_PARAMS_tic_loop = NUM_CH $(TIC_NUM_CH) DATA_W $(TIC_DATA_W)
 TIC_PARAMS_tic_regs = NUM_CH $(TIC_NUM_CH) DATA_W $(TIC_DATA_W) DIFF_TAPS $(TIC_DIFF_TAPS)
 TIC_PARAMS_tic_est_fft = NUM_CH $(TIC_NUM_CH)
 TIC_PARAMS_tic_est_weight = NUM_CH $(TIC_NUM_CH)
+TIC_PARAMS_tic_est_xspec = NUM_CH $(TIC_NUM_CH)
+TIC_PARAMS_tic_est_ctrl = NUM_CH $(TIC_NUM_CH)
 export VERILOG_TOP_PARAMS = $(TIC_PARAMS_$(SYN_UNIT))
 
 export SYNTH_HIERARCHICAL = 0
@@ -37,7 +39,7 @@ ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft),)
 endif
 
 # RAM macro units, with room at the die edge for the power ring
-ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft tic_est_weight),)
+ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft tic_est_xspec tic_est_weight),)
   export PDN_TCL = $(TIC_SYN_DIR)/pdn_macros.tcl
   export MACRO_ROWS_HALO_X = 2
   export MACRO_ROWS_HALO_Y = 2
