@@ -77,7 +77,8 @@ Ports
    * - ``i_start``
      - in
      - 1
-     - epoch end with the sums ready, one cycle, taken only while idle
+     - epoch end with the sums ready, one cycle, must be low while ``o_busy``
+       is high
    * - ``i_tag_swap``, ``i_tag_track``
      - in
      - ``SWAP_W`` each
@@ -99,7 +100,9 @@ Ports
    * - ``o_rd_sel``
      - out
      - ``EQ_SEL_W``
-     - sum within the mode, in the order of ``tic_eq_pkg``
+     - sum within the mode: ``U_0`` to ``U_(R-1)``, then ``S_pq`` for
+       ``p <= q`` row by row, each entry as its real part and then its
+       imaginary part
    * - ``i_rd_data``
      - in
      - ``EQ_SUM_W``
@@ -465,7 +468,8 @@ pipeline stage.
 ``SELS`` is ``eq_sels(EQ_SHAPES)``. With ``MODE`` the sum of the per-mode
 phases (427 cycles at ``R = 4`` and 601 at ``R = 5``), a run that commits
 has ``o_done`` high ``(M/2) MODE + R M^2 + R M + 16`` cycles after the
-``i_start`` cycle. A run without a commit ends after the last mode.
+``i_start`` cycle. A run without a commit has ``o_done`` high
+``(M/2) MODE + 1`` cycles after the ``i_start`` cycle.
 
 Cycle count
 -----------

@@ -489,17 +489,17 @@ schedule is in its cold phase (:doc:`loop`). ``EST_LOG2`` and
 
 When an epoch ends:
 
-1. ``tic_loop`` is told, with the verdict, that the run ends an epoch (the
-   first epoch excepted), and it
-   reads the epoch sums during the run. They do not change until the next
-   verdict.
+1. EST_EPOCH counts up with the verdict that ends the epoch. ``tic_loop`` is
+   told, with that verdict, that the run ends an epoch (the first epoch
+   excepted), and it reads the epoch sums during the run. They do not change
+   until the next verdict.
 2. Every block in flight is dropped, and no capture and no cross-spectral
    pass starts until new weights are formed. A pass that is running at the
    epoch end runs to its end, and its block still adds to ``P`` under the rule
    of the timeline.
 3. Weights are formed from ``P`` (below), starting in the slot after that
    pass ends, or in the slot after the epoch end when no pass runs. ``P`` is
-   cleared as they are formed, and the epoch counter EST_EPOCH counts up.
+   cleared as they are formed.
 
 The epoch sums and the epoch's folded-block count are cleared at the next
 verdict, before that verdict's fold.
@@ -666,8 +666,10 @@ followed by the leakage, clamps and mean removal of :doc:`loop`. ``KGe`` and
 ``KSe`` are the cold steps ``KG_COLD`` and ``KS_COLD`` for the first
 ``N_COLD`` epochs that give an update after reset, after an override and after
 the mode returns to tracking, and the tracking steps KG and KS of the STEP
-register after that. A run that does not end an epoch writes the committed
-gain and skew, so gain and skew move only at runs that end an epoch.
+register after that. An epoch run that gives an update counts towards N_COLD
+whether or not its result is swapped in. A run that does not end an epoch
+writes the committed gain and skew, so gain and skew move only at runs that
+end an epoch.
 
 A run that ends an epoch with every mode held gives no gain or skew update
 and does not count towards N_COLD or CONV_EPOCHS. The first epoch gives no run
@@ -684,8 +686,8 @@ gain and skew. The count goes up at every quiet update and saturates (any bound 
 cleared by an update that is not quiet, by an override and by reset. Runs that
 give no gain or skew update leave it alone. CONVERGED is set at the end of a
 run when the offset count has reached CONV_WIN, the run was quiet for the
-offset, and the gain and skew count has reached CONV_EPOCHS or neither gain
-nor skew is enabled. It is cleared at
+offset, and the gain and skew count has reached CONV_EPOCHS or neither GAIN_EN
+nor SKEW_EN was set in the run's start cycle. It is cleared at
 the end of a run that fails either.
 
 Readback
@@ -693,8 +695,9 @@ Readback
 
 EST_EPOCH counts epoch ends, the first included, and wraps at 16 bits.
 EST_USED is the folded-block count of the current epoch, and during the first
-epoch the count of blocks added to ``P``. EST_DROP counts dropped blocks and
-stops at ``2^32 - 1``. EST_HELD holds the held-mode mask of the last run that
+epoch the count of blocks added to ``P``. From the verdict that ends the first
+epoch, EST_USED counts the blocks folded into the second, from zero. EST_DROP
+counts dropped blocks and stops at ``2^32 - 1``. EST_HELD holds the held-mode mask of the last run that
 ended an epoch, bit ``k - 1`` for mode ``k``.
 
 Coupled modes

@@ -281,10 +281,10 @@ block into the window sums, the window test and the hand-over. The engine
 starts well inside window ``W+1`` because every window is at least 16 blocks
 long.
 
-The engine uses the loop enables, STEP and the CONV registers in force in its
-start cycle, and the mode must be tracking in that cycle. A CTRL write that
-completes in the verdict cycle is therefore seen by the engine, and one that
-completes in the start cycle is not. From the cycle after the start to the
+The engine uses the loop enables, STEP, EST_SCHED, HOLD_LOG2 and the CONV
+registers in force in its start cycle, and the mode must be tracking in that
+cycle. A CTRL write that completes in the verdict cycle is therefore seen by
+the engine, and one that completes in the start cycle is not. From the cycle after the start to the
 next window start, both included, a write that clears an enable the engine
 started with, or that leaves tracking, discards the result at that window
 start. Setting an enable after the start changes nothing in the run, and that
@@ -321,8 +321,8 @@ update only if all of these hold:
 * no apply took effect at the window's end.
 
 A window that fails only the last three is not a freeze event. Any other
-failure while the mode is tracking is a freeze event. Gating for a tone is not
-a freeze event in itself.
+failure of a window that ended in tracking mode is a freeze event. Gating for
+a tone is not a freeze event in itself.
 
 The qualifier samples its thresholds once per block, in the cycle the block's
 first word leaves on ``o_data``. A threshold write therefore takes effect from
@@ -615,6 +615,8 @@ silence, DC-class tone, alternating tone, near DC, near fs/2. The window reasons
 are, in bit order, too few accepted words, too many gated words, saturation,
 bypass word, not tracking at the end, and apply at the end. ELIGIBLE is set when
 the window was eligible and VERDICT_SEEN once any window has been judged.
+RESULT_PENDING rises when the loop engine finishes a run and stays set until
+the next window start, also for a result that will be discarded there.
 
 ``o_irq`` is high while ``IRQ_STATUS & IRQ_EN`` is not zero. The interrupt
 events are:
@@ -623,8 +625,8 @@ events are:
 * SATURATION: an overrange, a correction saturation, a statistics saturation or
   an estimator saturation is seen, each time one is seen (not only when its
   sticky bit first sets);
-* FREEZE: a window is judged not eligible for a qualifier reason while the mode
-  is tracking.
+* FREEZE: a window that ended in tracking mode is judged not eligible for a
+  qualifier reason.
 
 APB transfers
 -------------
@@ -634,7 +636,10 @@ more access cycles (both high). A write completes in its first access cycle,
 with ``o_pready`` high, and its effect is visible from the next cycle. A read
 has ``o_pready`` low in its first access cycle and high in its second, with
 ``o_prdata`` and ``o_pslverr`` valid there. The read data is the register's
-value in the first access cycle.
+value in the first access cycle. A swap changes the ACT registers, EPOCH, APPLY
+and STATUS.APPLY_PENDING at the end of the window-start cycle, and a verdict
+changes STATUS at the end of cycle ``t0 + V``, so a read whose first access
+cycle is that cycle returns the values from before.
 
 ``o_pslverr`` is returned, and the transfer changes nothing, for:
 
@@ -692,6 +697,48 @@ taken in that same cycle sees the value from before the write.
      - both are discarded
    * - a window start while the loop engine runs
      - the result of that run is discarded at the next swap
+
+The block changes the registers below in the cycles given, the same at every
+``NUM_CH`` unless a value is given for each. A read whose first access cycle is
+the cycle listed returns the new value. ``t`` is the cycle in which the word
+is presented, ``t0`` and ``V`` are those of the loop engine start, ``ts`` is
+the window-start cycle of the swap, and slots are counted on the block's
+timeline in :doc:`estimator`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Event
+     - New value from
+   * - STICKY_OVR, IRQ_STATUS.SATURATION
+     - overranged valid word
+     - ``t + 2``
+   * - STICKY_OSAT, IRQ_STATUS.SATURATION
+     - saturated correction of a valid word
+     - ``t + 13``, the cycle after the word leaves
+   * - SNAP[c], SNAP_CNT, SNAP_INFO, SNAP_GATED, WIN_COUNT
+     - snapshot of window ``W``
+     - ``t0 + V - 2``
+   * - EST_EPOCH
+     - verdict that ends an estimator epoch
+     - ``t0 + V + 1``
+   * - EST_USED
+     - block added to ``P`` in the first epoch
+     - slot ``1,024 + T_pass``, after its pass
+   * - EST_USED
+     - verdict, from the one that ends the first epoch
+     - ``t0 + V + 1``
+   * - EST_USED
+     - restart, which clears it
+     - ``ts + 36``
+   * - EST_DROP
+     - dropped block
+     - slot 2,113, after its completion
+   * - EST_HELD
+     - run that ends an epoch
+     - ``t0 + V + 167``, ``t0 + V + 395`` and ``t0 + V + 1,043`` at ``NUM_CH``
+       4, 8 and 16
 
 Reading several registers that describe one window can straddle a swap or a
 snapshot. Firmware reads EPOCH or WIN_COUNT before and after and reads again

@@ -127,11 +127,11 @@ The engine is idle after reset. In a cycle where ``i_verdict_valid`` and
 ``i_eligible`` are both high and the engine is idle, it starts, and
 ``o_loop_start`` is high in the next cycle. An ineligible verdict does
 nothing, and a verdict that arrives while the engine is busy is ignored. In
-the cycle ``o_loop_start`` is high the engine samples ``i_loop_en`` and
-``i_cfg`` and holds them for the run. The snapshot and the committed state
-must not change between ``o_loop_start`` and ``o_loop_done``, which holds in
-the block because a verdict arrives early in a window and the engine finishes
-long before the next window start or snapshot.
+the cycle ``o_loop_start`` is high the engine samples ``i_loop_en``, ``i_cfg``
+and ``i_est_cfg`` and holds them for the run. The snapshot and the committed
+state must not change between ``o_loop_start`` and ``o_loop_done``, which
+holds in the block because a verdict arrives early in a window and the engine
+finishes long before the next window start or snapshot.
 
 The engine writes channels 0 to ``NUM_CH - 1`` in order, one per cycle with
 ``o_shd_we`` high, each write carrying all three parameters of the channel.
@@ -328,8 +328,8 @@ thresholds CONV_GAIN and CONV_SKEW. It is cleared by an update that is not
 quiet, by ``i_override`` and by reset. At the end of every run
 ``o_converged`` is set when the run was quiet for the offset, the first
 counter has reached ``CONV_WIN`` and the second has reached CONV_EPOCHS, or
-gain and skew are both disabled. Reset clears both counters and
-``o_converged``.
+neither GAIN_EN nor SKEW_EN was set in the run's start cycle. Reset clears
+both counters and ``o_converged``.
 
 Loop gains and default steps
 ----------------------------
