@@ -243,8 +243,9 @@ Tests
    * - ``reset_under_traffic``
      - resets of 1 to 20 cycles under traffic with saturation, overrange and
        ``o_irq`` high, some with a write in its access phase cut off, some
-       with that access phase held on after reset (it must not complete):
-       no word in flight leaves valid, every register, FG and ACT at reset
+       with that access phase held on after reset (it must end in the first
+       cycle with PSLVERR): no word in flight leaves valid, every register,
+       FG and ACT at reset
      - ``o_irq`` high at five of the eight resets, 2,000 words compared
    * - ``reset_first_cycle``
      - a word and an APB write or read whose setup is in the first cycle
@@ -255,6 +256,21 @@ Tests
      - a reset in the cycle in which an apply is pending discards it and
        clears the banks
      - four rounds
+   * - ``reset_held_write``
+     - a CTRL write whose access phase is cut by reset and held by the master
+       after it: ``o_pready`` low in reset, then PSLVERR and zero
+       ``o_prdata`` in the first cycle after, CTRL still at reset, and the
+       next read and write of CTRL complete normally
+     - resets of one, two and three cycles
+   * - ``reset_held_setup``
+     - as ``reset_held_write`` with reset in the setup cycle only, for a CTRL
+       write and a read of ID
+     - two rounds of each
+   * - ``reset_held_read``
+     - a read of ID with reset from its second access cycle, held after it:
+       PSLVERR and zero ``o_prdata`` in the first cycle after, and the next
+       read of ID and write of CTRL complete normally
+     - resets of one, two and three cycles
    * - ``solve_model_double``
      - a check of the solve model alone: channel errors are drawn for every
        order, their mode DFTs are the true estimates, the sums are built from

@@ -153,7 +153,8 @@ builds a test is restricted to; the other tests run in all three.
      - all
    * - reset
      - ``reset_under_traffic``, ``reset_apply_pending``, ``reset_first_cycle``,
-       ``reset_one_cycle``, ``reset_abandons_apb``, ``irq_overrange``,
+       ``reset_one_cycle``, ``reset_abandons_apb``, ``reset_held_write``,
+       ``reset_held_setup``, ``reset_held_read``, ``irq_overrange``,
        ``reset_ovr_zero``, ``reset_drops_events``, ``reset_discards_result``
      - all
    * - statistics and qualifier

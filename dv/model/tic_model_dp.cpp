@@ -574,6 +574,11 @@ DpOut DpModel::step(const DpIn& in) {
     o.prdata = read_err_ ? 0 : read_data_;
     o.prdata_known = read_err_ ? 0xFFFFFFFFu : read_known_;
     apb_ = Apb::kIdle;
+  } else {
+    // an access with no setup of its own, one held through a reset
+    o.pready = true;
+    o.apb_done = true;
+    o.pslverr = true;
   }
 
   // reset

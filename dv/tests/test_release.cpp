@@ -88,7 +88,7 @@ TIC_TEST(release_id_version, TIC_ALL) {
 }
 
 // error reads return zero data, and an access cycle without its own setup
-// cycle gets no response and has no effect
+// cycle ends at once with an error and has no effect
 TIC_TEST(release_apb_errors, TIC_ALL) {
   Scoreboard sb(tb);
   tb.set_source([&tb](uint64_t) { return random_source_word(tb, 0.9, 0.0, -300, 300); });
@@ -111,8 +111,6 @@ TIC_TEST(release_apb_errors, TIC_ALL) {
               a, r.slverr, r.data);
   }
 
-  bool responded = false;
-  const int id = tb.add_observer([&](const CycleIo& io) { responded |= io.pready; });
   ApbPins& p = tb.apb_pins();
 
   // access cycles straight from idle
@@ -124,9 +122,11 @@ TIC_TEST(release_apb_errors, TIC_ALL) {
     p.paddr = write ? TIC_REG_WINDOW : TIC_REG_ID;
     p.pwdata = 20;
     p.pstrb = 0xF;
-    responded = false;
-    tb.step(4);
-    TIC_CHECK(!responded, "%s access without a setup cycle got o_pready", write ? "write" : "read");
+    tb.step(1);
+    const CycleIo& io = tb.last();
+    TIC_CHECK(io.pready && io.pslverr && io.prdata == 0,
+              "%s access without a setup cycle: o_pready %d o_pslverr %d o_prdata 0x%08x",
+              write ? "write" : "read", io.pready, io.pslverr, io.prdata);
     p = ApbPins{};
     tb.step(1);
   }
@@ -144,12 +144,11 @@ TIC_TEST(release_apb_errors, TIC_ALL) {
   tb.set_rst_n(false);
   tb.step(2);
   tb.set_rst_n(true);
-  responded = false;
-  tb.step(4);
-  TIC_CHECK(!responded, "write held through a reset got o_pready after it");
+  tb.step(1);
+  TIC_CHECK(tb.last().pready && tb.last().pslverr,
+            "write held through a reset not ended with PSLVERR in the first cycle after it");
   p = ApbPins{};
   tb.step(1);
-  tb.remove_observer(id);
   TIC_CHECK(est_read(tb, TIC_REG_WINDOW) == 12, "write held through a reset took effect");
   est_write(tb, TIC_REG_WINDOW, 13);
   TIC_CHECK(est_read(tb, TIC_REG_WINDOW) == 13, "first full write after the reset lost");

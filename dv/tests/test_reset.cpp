@@ -40,6 +40,47 @@ void load_and_freeze(Tb& tb, const DpModel& m) {
   run_to_window_start(tb, m);
 }
 
+// apb master that the reset does not reach: setup in the first cycle, access
+// from the next one until o_pready, and i_rst_n low for len cycles from cycle
+// from of the transfer; returns the cycle that completed it
+CycleIo held_transfer(Tb& tb, bool write, uint32_t addr, uint32_t data, int from, int len) {
+  ApbPins& p = tb.apb_pins();
+  p = ApbPins{};
+  p.psel = true;
+  p.pwrite = write;
+  p.paddr = addr;
+  p.pwdata = data;
+  p.pstrb = 0xF;
+  const uint64_t start = tb.cycle();
+  int reset_cycles = 0;
+
+  // a transfer that never completes is stopped by the watchdog
+  for (;;) {
+    const uint64_t k = tb.cycle() - start;
+    tb.set_rst_n(k < static_cast<uint64_t>(from) || k >= static_cast<uint64_t>(from + len));
+    p.penable = k > 0;
+    tb.step(1);
+    const CycleIo& io = tb.last();
+    if (!io.rst_n) {
+      ++reset_cycles;
+      TIC_CHECK(!io.pready, "cycle %llu: o_pready high in reset", static_cast<unsigned long long>(io.cycle));
+    } else if (io.pready) {
+      break;
+    }
+  }
+  TIC_CHECK(reset_cycles == len, "%d reset cycles driven, %d expected", reset_cycles, len);
+  return tb.last();
+}
+
+// the transfer ends in the first cycle after reset with an error and no data
+void check_error_end(const CycleIo& io, uint64_t first, const char* what, int len) {
+  TIC_CHECK(io.cycle == first, "%s, %d-cycle reset: o_pready in cycle +%lld after the reset", what, len,
+            static_cast<long long>(io.cycle - first));
+  TIC_CHECK(io.pready && io.pslverr, "%s, %d-cycle reset: o_pready %d o_pslverr %d", what, len, io.pready,
+            io.pslverr);
+  TIC_CHECK(io.prdata == 0, "%s, %d-cycle reset: o_prdata 0x%08x", what, len, io.prdata);
+}
+
 }  // namespace
 
 // reset under traffic: o_valid low in every reset cycle and for every word in
@@ -166,7 +207,7 @@ TIC_TEST(reset_one_cycle, TIC_ALL) {
             static_cast<unsigned long long>(sb.data_compared()));
 }
 
-// an apb transfer under way when reset is asserted is abandoned
+// an apb transfer that its master drops at reset has no effect
 TIC_TEST(reset_abandons_apb, TIC_ALL) {
   Scoreboard sb(tb);
   traffic(tb, 0.5, 0.0);
@@ -202,6 +243,72 @@ TIC_TEST(reset_abandons_apb, TIC_ALL) {
   tb.set_rst_n(true);
   tb.step(1);
   TIC_CHECK(reg_read(tb, TIC_REG_ID) == TIC_BLOCK_ID, "ID after an abandoned read");
+}
+
+// a write to CONV_WIN whose access phase is cut by a reset of 1 to 3 cycles,
+// with the master holding it after the reset
+TIC_TEST(reset_held_write, TIC_ALL) {
+  tb.set_cycle_limit(20000);
+  Scoreboard sb(tb);
+  traffic(tb, 0.5, 0.0);
+  tb.reset(2);
+  const uint32_t conv_win = sb.model().reset_value(TIC_REG_CONV_WIN);
+  for (int len = 1; len <= 3; ++len) {
+    const uint64_t start = tb.cycle();
+    const CycleIo io = held_transfer(tb, true, TIC_REG_CONV_WIN, 77, 1, len);
+    check_error_end(io, start + 1 + len, "held CONV_WIN write", len);
+
+    const ApbResult r = tb.apb_read(TIC_REG_CONV_WIN);
+    TIC_CHECK(!r.slverr && r.data == conv_win, "%d-cycle reset: CONV_WIN reads 0x%08x, reset value 0x%08x",
+              len, r.data, conv_win);
+    const ApbResult w = tb.apb_write(TIC_REG_CONV_WIN, 77);
+    TIC_CHECK(!w.slverr, "%d-cycle reset: CONV_WIN write after the held one refused", len);
+    TIC_CHECK(reg_read(tb, TIC_REG_CONV_WIN) == 77, "%d-cycle reset: CONV_WIN write after the held one lost",
+              len);
+  }
+}
+
+// reset in the setup cycle only, so the access that follows has no setup
+TIC_TEST(reset_held_setup, TIC_ALL) {
+  tb.set_cycle_limit(20000);
+  Scoreboard sb(tb);
+  traffic(tb, 0.5, 0.0);
+  tb.reset(2);
+  const uint32_t conv_win = sb.model().reset_value(TIC_REG_CONV_WIN);
+  for (int round = 0; round < 2; ++round) {
+    reg_write(tb, TIC_REG_CONV_WIN, 20);
+    const uint64_t start = tb.cycle();
+    const CycleIo w = held_transfer(tb, true, TIC_REG_CONV_WIN, 77, 0, 1);
+    check_error_end(w, start + 1, "CONV_WIN write with its setup in reset", 1);
+    const ApbResult r = tb.apb_read(TIC_REG_CONV_WIN);
+    TIC_CHECK(!r.slverr && r.data == conv_win, "CONV_WIN reads 0x%08x, reset value 0x%08x", r.data, conv_win);
+
+    const uint64_t read_start = tb.cycle();
+    const CycleIo id = held_transfer(tb, false, TIC_REG_ID, 0, 0, 1);
+    check_error_end(id, read_start + 1, "ID read with its setup in reset", 1);
+    const ApbResult next = tb.apb_read(TIC_REG_ID);
+    TIC_CHECK(!next.slverr && next.data == TIC_BLOCK_ID, "ID read after the held one: 0x%08x", next.data);
+  }
+}
+
+// a read of ID with reset from its second access cycle, held after the reset
+TIC_TEST(reset_held_read, TIC_ALL) {
+  tb.set_cycle_limit(20000);
+  Scoreboard sb(tb);
+  traffic(tb, 0.5, 0.0);
+  tb.reset(2);
+  for (int len = 1; len <= 3; ++len) {
+    const uint64_t start = tb.cycle();
+    const CycleIo io = held_transfer(tb, false, TIC_REG_ID, 0, 2, len);
+    check_error_end(io, start + 2 + len, "held ID read", len);
+
+    const ApbResult r = tb.apb_read(TIC_REG_ID);
+    TIC_CHECK(!r.slverr && r.data == TIC_BLOCK_ID, "%d-cycle reset: ID read after the held one: 0x%08x", len,
+              r.data);
+    const ApbResult w = tb.apb_write(TIC_REG_CONV_WIN, 77);
+    TIC_CHECK(!w.slverr && reg_read(tb, TIC_REG_CONV_WIN) == 77, "%d-cycle reset: CONV_WIN write after it",
+              len);
+  }
 }
 
 // SATURATION from overrange: raised per event, masked by IRQ_EN, cleared by W1C

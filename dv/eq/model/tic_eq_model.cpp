@@ -357,6 +357,10 @@ ModelOut EqModel::step(const ModelIn& in) {
       out.prdata = read_data_;
       apb_next = Apb::kIdle;
     } else {
+      // an access with no setup of its own, one held through a reset
+      out.pready = true;
+      out.apb_done = true;
+      out.pslverr = true;
       apb_next = Apb::kIdle;
     }
   } else {

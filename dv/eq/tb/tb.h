@@ -105,6 +105,7 @@ class Tb {
 
   void step(uint64_t n = 1);
   void run_until(uint64_t cycle);
+  void set_cycle_limit(uint64_t limit) { cycle_limit_ = limit; }
 
   // i_rst_n low for n cycles with the apb idle, the stream keeps running
   void reset(int cycles = 4);
