@@ -386,8 +386,9 @@ engine, so every result is unbounded. They are built at ``NUM_CH`` 4,
      - the ``swap`` properties with the window counter cut, so window starts
        are free apart from their spacing
    * - ``regs``
-     - ``tic_regs`` alone: APB response rules, no register change without a
-       legal write, legal held fields, the interrupt line
+     - ``tic_regs`` alone: APB response rules, an access cycle without its
+       own setup cycle ending at once with PSLVERR and no effect, no register
+       change without a legal write, legal held fields, the interrupt line
 
 ``swap_window`` assumes only that window starts are at least 12 cycles apart,
 and ``spacing`` proves that of the real counter, so the two together cover

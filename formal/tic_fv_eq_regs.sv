@@ -66,14 +66,19 @@ module tic_fv_eq_regs
   // held configuration and the set and clear bits
   localparam int CFG_W = $bits(mode) + $bits(fg) + 1;
 
-  logic [ CFG_W-1:0] cfg;
-  logic [ CFG_W-1:0] cfg_r;
-  logic [NUM_CH-1:0] sticky_ovr;
-  logic [NUM_CH-1:0] sticky_osat;
-  logic              irq_status;
-  logic              irq_en;
+  localparam int STATUS_W = 2 * NUM_CH + 1;
+
+  logic [   CFG_W-1:0] cfg;
+  logic [   CFG_W-1:0] cfg_r;
+  logic [  NUM_CH-1:0] sticky_ovr;
+  logic [  NUM_CH-1:0] sticky_osat;
+  logic                irq_status;
+  logic                irq_en;
+  logic [STATUS_W-1:0] status;
+  logic [STATUS_W-1:0] status_r;
 
   assign cfg = {mode, fg, irq_en};
+  assign status = {sticky_ovr, sticky_osat, irq_status};
   assign sticky_ovr = u_regs.sticky_ovr_r;
   assign sticky_osat = u_regs.sticky_osat_r;
   assign irq_status = u_regs.irq_sat_r;
@@ -136,9 +141,15 @@ module tic_fv_eq_regs
   logic              irq_status_r;
   logic [      31:0] read_value_r;
   logic              read_value_known_r;
+  logic              no_setup;
+  logic              no_setup_r;
+
+  assign no_setup = access && !started_r;
 
   always_ff @(posedge i_clk) begin
     cfg_r         <= cfg;
+    status_r      <= status;
+    no_setup_r    <= no_setup;
     run_r         <= i_rst_n;
     setup_r       <= i_rst_n && i_psel && !i_penable;
     started_r     <= i_rst_n && i_psel && (!i_penable || (started_r && !pready));
@@ -213,7 +224,7 @@ module tic_fv_eq_regs
   a_fv_quiet_in_reset :
   assert property (@(posedge i_clk) i_rst_n || (!pready && !pslverr && !irq && prdata == '0));
   a_fv_pready_in_access :
-  assert property (@(posedge i_clk) !pready || (access && started_r));
+  assert property (@(posedge i_clk) !pready || access);
   a_fv_pslverr_with_pready :
   assert property (@(posedge i_clk) !pslverr || pready);
   a_fv_prdata_on_read :
@@ -221,14 +232,21 @@ module tic_fv_eq_regs
   a_fv_write_no_wait :
   assert property (@(posedge i_clk) !(started_r && access && i_pwrite) || pready);
   a_fv_read_one_wait :
-  assert property (@(posedge i_clk) !(pready && !i_pwrite) || read_wait_r);
+  assert property (@(posedge i_clk) !(pready && !i_pwrite && started_r) || read_wait_r);
   a_fv_read_completes :
   assert property (@(posedge i_clk) !(read_wait_r && access && !i_pwrite) || pready);
   a_fv_first_read_waits :
   assert property (@(posedge i_clk) !(setup_r && access && !i_pwrite) || !pready);
   a_fv_read_value :
   assert property (@(posedge i_clk)
-      !(pready && !i_pwrite && read_value_known_r) || prdata == read_value_r);
+      !(pready && !i_pwrite && started_r && read_value_known_r) || prdata == read_value_r);
+
+  // an access with no setup of its own, as after a reset under a held transfer
+  a_fv_no_setup_errs :
+  assert property (@(posedge i_clk) !no_setup || (pready && pslverr && prdata == '0 && !apply));
+  a_fv_no_setup_no_effect :
+  assert property (@(posedge i_clk)
+      !i_rst_n || !no_setup_r || (cfg == cfg_r && (status_r & ~status) == '0));
 
   // error responses
   a_fv_unaligned_errs :
@@ -236,7 +254,8 @@ module tic_fv_eq_regs
   a_fv_read_only_errs :
   assert property (@(posedge i_clk) !(pready && i_pwrite && read_only) || pslverr);
   a_fv_mapped_read_ok :
-  assert property (@(posedge i_clk) !(pready && !i_pwrite && read_value_known_r) || !pslverr);
+  assert property (@(posedge i_clk)
+      !(pready && !i_pwrite && started_r && read_value_known_r) || !pslverr);
   a_fv_error_no_effect :
   assert property (@(posedge i_clk) !i_rst_n || !write_err_r || cfg == cfg_r);
   a_fv_config_by_write :

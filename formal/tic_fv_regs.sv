@@ -142,25 +142,36 @@ module tic_fv_regs
       est_cfg
   ) + IRQ_W;
 
-  logic [CFG_W-1:0] cfg;
-  logic [CFG_W-1:0] cfg_r;
-  logic             run_r;
-  logic             setup_r;
-  logic             started_r;
-  logic             read_wait_r;
-  logic             write_ok_r;
-  logic             write_err_r;
-  logic             saturation_r;
-  logic             saturation_seen;
-  logic             access;
-  logic             fg_legal;
-  logic             held_legal;
-  logic             irq_expected;
+  // STICKY_MISC is widened to 32 bits, because its width is local to tic_regs
+  localparam int STATUS_W = 2 * NUM_CH + 32 + IRQ_W;
+
+  logic [   CFG_W-1:0] cfg;
+  logic [   CFG_W-1:0] cfg_r;
+  logic [STATUS_W-1:0] status;
+  logic [STATUS_W-1:0] status_r;
+  logic                run_r;
+  logic                setup_r;
+  logic                started_r;
+  logic                read_wait_r;
+  logic                write_ok_r;
+  logic                write_err_r;
+  logic                saturation_r;
+  logic                saturation_seen;
+  logic                access;
+  logic                no_setup;
+  logic                no_setup_r;
+  logic                fg_legal;
+  logic                held_legal;
+  logic                irq_expected;
 
   assign cfg = {
     mode, loop_en, win_log2, fg_off, fg_gain, fg_skew, loop_cfg, qual_cfg, est_cfg, u_regs.irq_en_r
   };
+  assign status = {
+    u_regs.sticky_ovr_r, u_regs.sticky_osat_r, 32'(u_regs.sticky_misc_r), u_regs.irq_status_r
+  };
   assign access = i_rst_n && i_psel && i_penable;
+  assign no_setup = access && !started_r;
   assign saturation_seen = u_regs.irq_status_r[IRQ_SATURATION];
   assign irq_expected = i_rst_n && (|(u_regs.irq_status_r & u_regs.irq_en_r));
 
@@ -183,6 +194,8 @@ module tic_fv_regs
   // previous cycle, and whether a transfer has had its setup phase
   always_ff @(posedge i_clk) begin
     cfg_r        <= cfg;
+    status_r     <= status;
+    no_setup_r   <= no_setup;
     run_r        <= i_rst_n;
     setup_r      <= i_rst_n && i_psel && !i_penable;
     started_r    <= i_rst_n && i_psel && (!i_penable || (started_r && !pready));
@@ -209,7 +222,7 @@ module tic_fv_regs
   a_fv_pslverr_with_pready :
   assert property (@(posedge i_clk) !pslverr || pready);
   a_fv_pready_in_access :
-  assert property (@(posedge i_clk) !pready || (access && started_r));
+  assert property (@(posedge i_clk) !pready || access);
   a_fv_quiet_in_reset :
   assert property (@(posedge i_clk) i_rst_n || (!pready && !irq && prdata == '0));
   a_fv_prdata_on_read :
@@ -217,11 +230,18 @@ module tic_fv_regs
   a_fv_write_no_wait :
   assert property (@(posedge i_clk) !(started_r && access && i_pwrite) || pready);
   a_fv_read_one_wait :
-  assert property (@(posedge i_clk) !(pready && !i_pwrite) || read_wait_r);
+  assert property (@(posedge i_clk) !(pready && !i_pwrite && started_r) || read_wait_r);
   a_fv_read_completes :
   assert property (@(posedge i_clk) !(read_wait_r && access && !i_pwrite) || pready);
   a_fv_first_read_waits :
   assert property (@(posedge i_clk) !(setup_r && access && !i_pwrite) || !pready);
+
+  // an access with no setup of its own, as after a reset under a held transfer
+  a_fv_no_setup_errs :
+  assert property (@(posedge i_clk) !no_setup || (pready && pslverr && prdata == '0 && !apply));
+  a_fv_no_setup_no_effect :
+  assert property (@(posedge i_clk)
+      !i_rst_n || !no_setup_r || (cfg == cfg_r && (status_r & ~status) == '0));
 
   // register effects
   a_fv_config_by_write :
