@@ -331,7 +331,8 @@ module tic_eq_regs
   a_prdata_only_on_read :
   assert property (@(posedge i_clk) (o_prdata != '0) |-> o_pready && !i_pwrite);
   a_read_one_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && !i_pwrite && xfer_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      xfer_r && o_pready && !i_pwrite |-> $past(
       i_psel && i_penable && !i_pwrite && !o_pready
   ));
   a_write_no_wait :
@@ -339,6 +340,9 @@ module tic_eq_regs
       xfer_r && i_psel && i_penable && i_pwrite |-> o_pready);
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_irq && o_prdata == '0);
+  a_no_setup_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_psel && i_penable && !xfer_r |-> o_pready && o_pslverr && o_prdata == '0 && !wr_en);
 
   // an erroring write changes no register
   a_error_no_effect :
