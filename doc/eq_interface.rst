@@ -174,9 +174,13 @@ after ``i_rst_n`` returns high.
 A reset returns every register to its reset value and the mode to bypass. It
 clears the active bank, the shadow bank and the loop state to zero, which is
 the identity set, clears the swap and tracking counters, and discards a pending
-apply. An APB transfer that is under way when reset is asserted is abandoned
-with no effect. Words that were in the pipeline when reset was asserted leave
-with ``o_valid`` low.
+apply. Words that were in the pipeline when reset was asserted leave with
+``o_valid`` low.
+
+An APB transfer that overlaps a reset has no effect. A master that is not
+reset with the block keeps such a transfer in its access phase, and that access
+phase completes in the first cycle after the reset with ``o_pslverr`` high and
+``o_prdata`` zero.
 
 Modes
 -----
@@ -416,10 +420,8 @@ value in the first access cycle.
 * a write whose resulting field value is illegal (MODE 3, a foreground value
   beyond its order's clamp).
 
-An access cycle counts only after its own setup cycle. A transfer cut off by
-reset gets no response, and the master starts again with a setup cycle. A read
-that returns ``o_pslverr`` returns zero data. FG registers read back their
-18-bit field zero-extended, while ACT registers are sign-extended.
+A read that returns ``o_pslverr`` returns zero data. FG registers read back
+their 18-bit field zero-extended, while ACT registers are sign-extended.
 
 A write merges ``i_pwdata`` into the register byte by byte under ``i_pstrb``,
 and the legality check applies to the merged value. ``i_pstrb`` of a read and

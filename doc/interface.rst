@@ -153,9 +153,13 @@ and the first APB access (setup phase) are accepted in the first cycle after
 
 A reset returns every register to its reset value, the mode to bypass, the
 active bank and the loop state to zero (the identity set), and it discards an
-apply or loop result that was pending. An APB transfer that is under way when
-reset is asserted is abandoned with no effect. Words that were in the pipeline
-when reset was asserted leave with ``o_valid`` low.
+apply or loop result that was pending. Words that were in the pipeline when
+reset was asserted leave with ``o_valid`` low.
+
+An APB transfer that overlaps a reset has no effect. A master that is not
+reset with the block keeps such a transfer in its access phase, and that access
+phase completes in the first cycle after the reset with ``o_pslverr`` high and
+``o_prdata`` zero.
 
 Coefficients
 ------------
@@ -644,10 +648,8 @@ value in the first access cycle.
 * a write whose resulting field value is illegal (MODE 3, WIN_LOG2 outside 12
   to 24, CONV_WIN 0, CONV_EPOCHS 0, a foreground value beyond its clamp).
 
-An access cycle counts only after its own setup cycle. A transfer cut off by
-reset gets no response, and the master starts again with a setup cycle. A read
-that returns ``o_pslverr`` returns zero data. FG registers read back their
-field zero-extended, while ACT registers are sign-extended.
+A read that returns ``o_pslverr`` returns zero data. FG registers read back
+their field zero-extended, while ACT registers are sign-extended.
 
 A write merges ``i_pwdata`` into the register byte by byte under ``i_pstrb``,
 and the legality check applies to the merged value. ``i_pstrb`` of a read and
