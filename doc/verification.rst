@@ -531,6 +531,10 @@ changes. They are compiled only into the coverage builds.
      - ``tic_regs``
      - the setup phase of a read or a write falls in the first cycle after
        reset
+   * - ``cp_access_through_reset``
+     - ``tic_regs``
+     - an access phase held through reset ends with PSLVERR in the first
+       cycle after it
    * - ``cp_w1c_meets_event``
      - ``tic_regs``
      - a W1C write clears a bit of STICKY_OVR, STICKY_OSAT, STICKY_MISC or

@@ -315,6 +315,7 @@ module tic_cover_regs
     input logic              i_pwrite,
     input logic [       1:0] i_paddr_low,
     input logic              i_pslverr,
+    input logic              i_no_setup,
     input logic              i_sel_none,
     input logic              i_sel_ro,
     input logic              i_wr_en,
@@ -346,16 +347,18 @@ module tic_cover_regs
     rst_n_r <= i_rst_n;
   end
 
-  // error classes
+  // error classes, leaving out an access with no setup of its own, which errs at any address
   cp_pslverr_unmapped :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pslverr && i_sel_none && !misaligned);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pslverr && !i_no_setup && i_sel_none && !misaligned);
   cp_pslverr_misaligned :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pslverr && misaligned);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pslverr && !i_no_setup && misaligned);
   cp_pslverr_read_only :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pslverr && i_pwrite && i_sel_ro);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pslverr && !i_no_setup && i_pwrite && i_sel_ro);
   cp_pslverr_illegal_value :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pslverr && i_pwrite && !i_sel_none && !i_sel_ro);
+    i_pslverr && !i_no_setup && i_pwrite && !i_sel_none && !i_sel_ro);
 
   // setup phase in the first cycle after reset
   cp_read_after_reset :
@@ -364,6 +367,8 @@ module tic_cover_regs
   cp_write_after_reset :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     !rst_n_r && i_psel && !i_penable && i_pwrite);
+  cp_access_through_reset :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !rst_n_r && i_no_setup && i_pslverr);
 
   // events
   cp_w1c_meets_event :
@@ -482,6 +487,7 @@ bind tic_regs tic_cover_regs #(
     .i_pwrite         (i_pwrite),
     .i_paddr_low      (i_paddr[1:0]),
     .i_pslverr        (o_pslverr),
+    .i_no_setup       (orphan),
     .i_sel_none       (sel == SEL_NONE),
     .i_sel_ro         (sel_ro),
     .i_wr_en          (wr_en),
