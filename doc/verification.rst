@@ -153,7 +153,8 @@ builds a test is restricted to; the other tests run in all three.
      - all
    * - reset
      - ``reset_under_traffic``, ``reset_apply_pending``, ``reset_first_cycle``,
-       ``reset_one_cycle``, ``reset_abandons_apb``, ``irq_overrange``,
+       ``reset_one_cycle``, ``reset_abandons_apb``, ``reset_held_write``,
+       ``reset_held_setup``, ``reset_held_read``, ``irq_overrange``,
        ``reset_ovr_zero``, ``reset_drops_events``, ``reset_discards_result``
      - all
    * - statistics and qualifier
@@ -385,8 +386,9 @@ engine, so every result is unbounded. They are built at ``NUM_CH`` 4,
      - the ``swap`` properties with the window counter cut, so window starts
        are free apart from their spacing
    * - ``regs``
-     - ``tic_regs`` alone: APB response rules, no register change without a
-       legal write, legal held fields, the interrupt line
+     - ``tic_regs`` alone: APB response rules, an access cycle without its
+       own setup cycle ending at once with PSLVERR and no effect, no register
+       change without a legal write, legal held fields, the interrupt line
 
 ``swap_window`` assumes only that window starts are at least 12 cycles apart,
 and ``spacing`` proves that of the real counter, so the two together cover
@@ -529,6 +531,10 @@ changes. They are compiled only into the coverage builds.
      - ``tic_regs``
      - the setup phase of a read or a write falls in the first cycle after
        reset
+   * - ``cp_access_through_reset``
+     - ``tic_regs``
+     - an access phase held through reset ends with PSLVERR in the first
+       cycle after it
    * - ``cp_w1c_meets_event``
      - ``tic_regs``
      - a W1C write clears a bit of STICKY_OVR, STICKY_OSAT, STICKY_MISC or
