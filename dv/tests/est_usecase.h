@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <string>
+#include <vector>
 
 #include "est_env.h"
 
@@ -79,6 +80,11 @@ SpurResult spur_now(Tb& tb, double f0, const std::string& name);
 // active bank against the model, with the EPOCH check
 bool check_active(Tb& tb, EstEnv& env, const char* where);
 
+// use case 4 hold limits, 1% of the requirement's ranges in register units
+constexpr int64_t kHoldOff = 82;
+constexpr int64_t kHoldGain = 157;
+constexpr int64_t kHoldSkew = 13;
+
 // largest move of each parameter between two banks, in register units
 struct Moves {
   int64_t off = 0;
@@ -89,6 +95,19 @@ Moves moves(const CoefBank& a, const CoefBank& b, int num_ch);
 void widen(Moves& m, const Moves& n);
 // of every bank swapped in from swap number from on
 Moves largest_move(EstEnv& env, const CoefBank& before, size_t from, int num_ch);
+
+enum BlindKind { kBlindTone, kBlindSilence, kBlindOvrBursts, kBlindOvrChannel, kBlindPulsed };
+
+struct Blind {
+  std::string name;
+  double freq;
+  BlindKind kind;
+  bool judged_blind;  // no window under it is eligible
+};
+
+// a cold start on a random tone over the warm-up, then each blind input in turn under the
+// hold limits, with the spur target met again within 2^24 samples of normal input
+void hold_blind(Tb& tb, const std::vector<Blind>& cases, uint64_t warmup);
 
 }  // namespace tic
 

@@ -15,11 +15,6 @@ namespace tic {
 
 namespace {
 
-// 1% of the requirement's ranges, in register units
-constexpr int64_t kHoldOff = 82;
-constexpr int64_t kHoldGain = 157;
-constexpr int64_t kHoldSkew = 13;
-
 // steps to the next window start; the cycle about to be driven starts it
 uint64_t next_window(Tb& tb, EstEnv& env) {
   tb.step();
