@@ -506,11 +506,15 @@ Reset defaults and their reasons:
      - 16/256
      - pulsed traffic with 20% duty keeps about half its blocks
 
-The blind bands follow from these tests at the default thresholds. A tone
-within 0.004 fs of a multiple of ``fs / (2 NUM_CH)`` trips the sub-block test
-in most sub-blocks, and one within 0.002 fs
-of ``k fs / 16`` can trip the block tone tests or slow the skew estimate, so
-convergence tests draw their tone frequencies outside those bands.
+The blind bands follow from these tests at the default thresholds. A steady
+tone within about 0.0035 fs of a multiple of ``fs / NUM_CH`` trips the
+DC-class sub-block test in every sub-block, and at ``NUM_CH`` 4 a tone as near
+an odd multiple of fs/8 trips the alternating test in the same way. The block
+tests trip only much nearer the tone. Each of these tones is a use case 4
+input, and its blind band is taken as 0.004 fs on either side. Every other
+tone from 0.02 to 0.40 fs is an input of use case 2. This includes a tone
+near an odd multiple of ``fs / (2 NUM_CH)`` at ``NUM_CH`` 8 and 16, which no
+qualifier test removes.
 
 Loops
 -----

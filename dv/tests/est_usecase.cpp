@@ -23,12 +23,8 @@ LoopCfg spec_loop_cfg(int data_w) {
 }
 
 bool in_blind_band(double f, int num_ch) {
-  // block tests near k fs / 16 and k fs / (2 NUM_CH)
-  const double step = 1.0 / (2.0 * (num_ch < 8 ? 8 : num_ch));
-  if (std::fabs(f - std::round(f / step) * step) < 0.002) return true;
-  // sub-block tests near k fs / (2 NUM_CH)
-  const double sub_step = 1.0 / (2.0 * num_ch);
-  return std::fabs(f - std::round(f / sub_step) * sub_step) < 0.004;
+  const double step = num_ch == 4 ? 1.0 / 8 : 1.0 / num_ch;
+  return std::fabs(f - std::round(f / step) * step) < kBlindBand;
 }
 
 double random_tone(Tb& tb) {

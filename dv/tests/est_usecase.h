@@ -26,8 +26,12 @@ constexpr double kOffsetRange = 64.0;  // lsb
 constexpr double kGainRange = 0.03;
 constexpr double kSkewRange = 0.005;  // sample periods
 
-// tone frequency outside the blind bands of the build, coherent in an FFT block
+// blind band either side of a use case 4 tone, in fs
+constexpr double kBlindBand = 0.004;
+
+// within kBlindBand of a multiple of fs / NUM_CH or, at NUM_CH 4, of an odd multiple of fs / 8
 bool in_blind_band(double f, int num_ch);
+// tone frequency from 0.02 to 0.40 fs outside the blind bands, coherent in an FFT block
 double random_tone(Tb& tb);
 
 // amplitude of a -1 dBFS tone, lowered where the offsets and gains would clip
