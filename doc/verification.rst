@@ -210,7 +210,7 @@ builds a test is restricted to; the other tests run in all three.
      - ``est_grid_wide``, ``est_grid_fs16``, ``est_grid_fs64``,
        ``est_grid_fs256``, ``est_grid_tones``, ``est_full_step_w20``,
        ``est_converged_w12``, ``est_converged_w20``, ``est_two_tone_on_mode``,
-       ``cold_offset_range_on_mode`` (perf)
+       ``est_near_shared_tones``, ``cold_offset_range_on_mode`` (perf)
      - all
    * - spectral estimator
      - ``est_exact_tones`` (perf)
@@ -266,6 +266,19 @@ follows the first estimator epoch end after the blind input, because the sums
 of eligible blind windows reach gain and skew only there. The last spur
 measurement of a case ends no later than 2^24 samples after normal input
 returns.
+
+A test that draws a tone takes it from 0.02 to 0.40 fs, on an odd bin of the
+65,536-point spur FFT and outside the blind bands of :doc:`microarchitecture`
+(Qualifier). ``est_near_shared_tones`` runs cold starts on tones within
+0.0045 fs of an odd multiple of ``fs / (2 NUM_CH)``, where the images of the
+tone and of its mirror lie under one main lobe of the estimator's block. At
+NUM_CH 8 it runs 0.06192, 0.06347, 0.18854, 0.31194 and 0.31196 fs, at
+NUM_CH 16 0.15569 and 0.15571 fs, each moved to an odd bin, and at
+every build six tones drawn from the seed. A tone outside the blind bands must
+meet -72 dBFS after 2^24 samples, as in ``est_grid_tones``. At NUM_CH 4 a
+drawn tone inside the blind band of an odd multiple of fs/8 is a blind input.
+It runs after the warm-up of ``hold_all`` and under the same coefficient
+limits and recovery rule, and the test fails when no draw falls inside one.
 
 Features and tests
 ------------------
@@ -345,12 +358,13 @@ requirements.
    * - reset while a swap is pending
      - ``reset_apply_pending``, ``reset_discards_result``
    * - use case 2, convergence from cold
-     - ``converge_tone`` (default build), the convergence group (perf)
+     - ``converge_tone`` (default build), the convergence group and
+       ``est_near_shared_tones`` (perf)
    * - use case 3, drift
      - ``drift``, ``drift_noise_wide``, ``drift_noise_fs16`` (perf)
    * - use case 4, blind inputs
-     - ``hold_short`` (default build), ``hold_all``, ``hold_pulsed_tone``
-       (perf)
+     - ``hold_short`` (default build), ``hold_all``, ``hold_pulsed_tone``,
+       ``est_near_shared_tones`` at the smallest build (perf)
    * - the converter model's own bandwidth spur
      - ``adc_bandwidth_spur``
 

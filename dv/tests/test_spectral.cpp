@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -164,6 +165,22 @@ double tone_case(Tb& tb, double f0, const char* group, bool enforce = true) {
   return s.worst_dbfs;
 }
 
+// coherent tones within 0.0045 fs of an odd multiple of fs / (2 NUM_CH) from 0.02 to 0.40 fs
+std::vector<double> near_shared_draws(Tb& tb, int count) {
+  const double reach = 0.0045;
+  std::vector<double> centres;
+  for (int k = 1; k < 2 * tb.num_ch(); k += 2)
+    if (k / (2.0 * tb.num_ch()) < 0.40) centres.push_back(k / (2.0 * tb.num_ch()));
+  std::uniform_real_distribution<double> offset(-reach, reach);
+  std::vector<double> tones;
+  while (static_cast<int>(tones.size()) < count) {
+    const double centre = centres[tb.rand_int(0, static_cast<int32_t>(centres.size()) - 1)];
+    const double f = coherent(centre + offset(tb.rng()), kFftSamples);
+    if (f >= 0.02 && f <= 0.40 && std::fabs(f - centre) < reach) tones.push_back(f);
+  }
+  return tones;
+}
+
 void noise_widths(Tb& tb, double width, const char* group) {
   const double centres[] = {0.05, 0.10, 0.20, 0.30, 0.37};
   tb.set_cycle_limit(5 * (kConvergeWords + 400000));
@@ -203,6 +220,34 @@ TIC_TEST(est_exact_tones, TIC_PERF | TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
   TIC_REQUIRE(!tones.empty(), "no shared-bin tone below 0.40 fs at NUM_CH %d", tb.num_ch());
   tb.set_cycle_limit(tones.size() * (kConvergeWords + 200000));
   for (double f0 : tones) tone_case(tb, f0, "est_exact_tones");
+}
+
+// tones near an odd multiple of fs / (2 NUM_CH), whose images and those of their mirror share
+// one main lobe of the block: use case 2 at NUM_CH 8 and 16, and use case 4 inside a blind
+// band at NUM_CH 4
+TIC_TEST(est_near_shared_tones, TIC_PERF) {
+  std::vector<double> tones;
+  if (tb.num_ch() == 8) tones = {0.06192, 0.06347, 0.18854, 0.31194, 0.31196};
+  if (tb.num_ch() == 16) tones = {0.15569, 0.15571};
+  for (double& f : tones) f = coherent(f, kFftSamples);
+  for (double f : near_shared_draws(tb, 6)) tones.push_back(f);
+
+  std::vector<Blind> blind;
+  std::vector<double> open;
+  for (double f : tones) {
+    char name[32];
+    std::snprintf(name, sizeof name, "near_%.6f", f);
+    if (in_blind_band(f, tb.num_ch()))
+      blind.push_back({name, f, kBlindTone, false});
+    else
+      open.push_back(f);
+  }
+  TIC_REQUIRE(tb.num_ch() != 4 || !blind.empty(),
+              "no draw fell in a blind band, so the hold rule was not checked");
+  if (!blind.empty()) hold_blind(tb, blind, kConvergeWords);
+
+  tb.set_cycle_limit(tb.cycle() + open.size() * (kConvergeWords + 200000));
+  for (double f0 : open) tone_case(tb, f0, "est_near_shared_tones");
 }
 
 // two tones whose difference, then whose sum, is fs/NUM_CH: the image of one falls on the
