@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <string>
+#include <vector>
 
 #include "est_env.h"
 
@@ -25,8 +26,12 @@ constexpr double kOffsetRange = 64.0;  // lsb
 constexpr double kGainRange = 0.03;
 constexpr double kSkewRange = 0.005;  // sample periods
 
-// tone frequency outside the blind bands of the build, coherent in an FFT block
+// blind band either side of a use case 4 tone, in fs
+constexpr double kBlindBand = 0.004;
+
+// within kBlindBand of a multiple of fs / NUM_CH or, at NUM_CH 4, of an odd multiple of fs / 8
 bool in_blind_band(double f, int num_ch);
+// tone frequency from 0.02 to 0.40 fs outside the blind bands, coherent in an FFT block
 double random_tone(Tb& tb);
 
 // amplitude of a -1 dBFS tone, lowered where the offsets and gains would clip
@@ -79,6 +84,11 @@ SpurResult spur_now(Tb& tb, double f0, const std::string& name);
 // active bank against the model, with the EPOCH check
 bool check_active(Tb& tb, EstEnv& env, const char* where);
 
+// use case 4 hold limits, 1% of the requirement's ranges in register units
+constexpr int64_t kHoldOff = 82;
+constexpr int64_t kHoldGain = 157;
+constexpr int64_t kHoldSkew = 13;
+
 // largest move of each parameter between two banks, in register units
 struct Moves {
   int64_t off = 0;
@@ -89,6 +99,19 @@ Moves moves(const CoefBank& a, const CoefBank& b, int num_ch);
 void widen(Moves& m, const Moves& n);
 // of every bank swapped in from swap number from on
 Moves largest_move(EstEnv& env, const CoefBank& before, size_t from, int num_ch);
+
+enum BlindKind { kBlindTone, kBlindSilence, kBlindOvrBursts, kBlindOvrChannel, kBlindPulsed };
+
+struct Blind {
+  std::string name;
+  double freq;
+  BlindKind kind;
+  bool judged_blind;  // no window under it is eligible
+};
+
+// a cold start on a random tone over the warm-up, then each blind input in turn under the
+// hold limits, with the spur target met again within 2^24 samples of normal input
+void hold_blind(Tb& tb, const std::vector<Blind>& cases, uint64_t warmup);
 
 }  // namespace tic
 
