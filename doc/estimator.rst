@@ -1074,6 +1074,289 @@ The outcome for each input is:
 * Band-limited noise converges as fast as with the per-mode solve, and the
   line gate never acts on it.
 
+Tones near an odd multiple
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Write ``H_k(+-) = a_k +- j w0 b_k`` (``w0 = 2 pi f0 / fs``) for the image that
+mode ``k`` makes of the positive and the negative component of a tone at
+``f0 = (2p + 1) fs / (2 M) + d``.
+The image ``H_k(+)`` at ``f0 + k fs / M`` and the image ``H_(k+2p+1)(-)``
+lie ``2d`` apart, under one main lobe while ``2d`` is below a few bins, and a
+block holds their sum ``H_k(+) A + H_(k+2p+1)(-) conj(A)``, where ``A`` is the
+tone's complex amplitude at the capture start. From one capture to the next,
+16,384 samples later, the second term turns against the first by
+``32,768 d / fs`` cycles, so the blocks see the two coherently when that
+number is near an integer, while the output resolves them as two spurs. The
+image ``H_(2p+1)(-)`` lies ``2d`` below the tone itself, in bins of zero
+weight, and no pair observes it. The RTL misses use case 2 on such tones
+(cold start in tracking mode, spur on 16,384 output samples after ``2^24``
+samples), and the per-mode solve of the study with the reset values misses
+them as well. The study draws other mismatches than the RTL runs, and the
+unobserved image keeps about its drawn level, so the two agree in kind but
+not row by row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``f0`` (fs)
+     - RTL (dBFS)
+     - Study, seeds 1, 2, 3 (dBFS)
+   * - (8, 12, 15)
+     - 0.06192
+     - -37.4
+     - -40.4, -47.0, -52.5
+   * - (8, 12, 15)
+     - 0.06347
+     - -45.9
+     - -54.3, -52.9, -57.5
+   * - (8, 12, 15)
+     - 0.18854
+     - -50.8
+     - -49.1, -48.9, -49.0
+   * - (8, 12, 15)
+     - 0.31194
+     - -52.0
+     - -40.4, -44.6, -47.2
+   * - (8, 12, 15)
+     - 0.31196
+     - -38.8
+     - -39.9, -48.8, -48.4
+   * - (16, 14, 23)
+     - 0.15569
+     - -50.3
+     - -50.2, -57.8, -48.2
+   * - (16, 14, 23)
+     - 0.15571
+     - -32.3
+     - -45.5, -49.6, -55.0
+
+The study models two additions that together observe every image of such a
+tone, the fields ``jitter_log2`` (5), ``beat`` and ``beat_bins`` (2) of the
+spectral model's configuration. Neither is in the RTL.
+
+The capture offset makes the pair turn from block to block. Each capture
+starts ``8 r`` word slots after slot 512 of its period, where ``r`` is the
+low five bits of a 16-bit Galois LFSR (taps ``0xB400``, seeded with 1) that
+steps eight times per period whether or not a capture starts. A capture that
+would cross a qualifier block (``16 M`` word slots) starts at the last
+sub-block that keeps it inside. Captures therefore start in slots 512 to 760
+and stay aligned to sub-blocks, and the offset turns the pair by ``256 d r / fs``
+cycles, about 4 cycles over the range of ``r`` at ``d = 0.00058 fs``. The
+timeline keeps its margins. The transform ends at most 755 slots after its
+capture start, 21 slots before the earliest next capture, every completion
+falls 576 to 824 slots after a multiple of 1,024 and so after the verdict of
+any window that ended there, and a pass ends at least 273 slots before the
+next one starts. An exact relation, such as a tone at an odd multiple or two
+tones whose sum is a multiple of ``fs / M``, keeps its phase at every whole
+word slot, so the offset cannot separate it.
+
+The beat observes ``H_m(-)``, ``m = 2p + 1``, under the tone. At weight
+forming the strongest peak of ``P`` over bins 4 to 252 that stands ``2^6``
+above ``P`` three bins either side is the beat line, taken when twice its
+frequency ``f1`` (in bins, from ``P[b + 1] / P[b - 1]`` through the window's
+kernel ``D(x) = sum_n win[n] exp(-j 2 pi x n / 512)``) lies within
+BEAT_BINS (2) of an odd multiple ``m L``, and ``e = 2 f1 - m L``. Every used
+block adds ``p = Y(b)^2``, ``q = |Y(b)|^2`` and ``p q`` at the line's peak
+bin ``b`` to three sums under the rules of ``U``. The tone's power then
+swings with the phase of ``A`` by an amount set by the image, and the run
+that ends the epoch forms
+
+.. code-block:: text
+
+   z = (sum p q / n - (sum p / n) (sum q / n)) / (sum q / n)^2
+   H = z conj(D(b - f1)) / D(b - f1 + e)
+
+over the epoch's ``n`` blocks. ``H`` enters the sums of mode ``m`` as one more
+pair at ``nu = -f1`` with the weight ``S0`` of that mode, or the sums of mode
+``M - m`` at ``nu = f1`` with ``conj(H)`` when ``m > M/2``, before the hold
+test. The estimate needs the phase of ``A`` to turn, which the capture offset
+provides. On noise no peak passes the test, so noise never forms a beat line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Addition
+     - Hardware
+     - Cost
+   * - capture offset
+     - LFSR and offset register, capture-start compare against ``512 + 8 r``
+     - 16 + 8 flip-flops and a 10-bit compare
+   * - beat line
+     - peak search in the total pass of forming, one divide and a 64-entry
+       ratio table for ``f1``, a table of ``|D(x)|`` (``|x| <= 2.5`` bins at
+       1/64 bin) and a quarter-wave sine table for the factor
+       ``conj(D0) / D1``, a context of ``b``, ``m``, ``f1`` and the factor
+     - about 260 x 16 bits of ROM and 70 flip-flops, within ``T_form``
+   * - beat sums
+     - ``Y(b)`` from the split stage, ``p``, ``q`` and ``p q``, five real sums
+       at window and epoch level with the rules of ``U``
+     - three products per block (a few cycles on a shared multiplier), about
+       600 flip-flops
+   * - beat row
+     - ``z``, ``H`` and the five row terms at the run that ends an epoch
+     - about 25 multiplies and one reciprocal, about 60 cycles on one
+       pipelined multiplier against the run budget of 960, 1,920 and 3,840
+
+The widths of the beat sums are not fixed by the study. ``p q`` grows with
+``2^(4E)``, so the estimate assumes the sums are kept at the block exponent
+of the first block of the epoch and a block with another exponent is left
+out of them.
+
+The figures are own spurs in dBFS after ``2^24`` samples from a cold start,
+worst over the seeds, with the reset values and the per-mode solve, from
+``make -C dv/study joint JOINT=odd SET=beat SEEDS=6`` and the other groups
+with ``SET=beat``. Use case 4 gives the largest gain and skew move in units
+(limits 157 and 13).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input (``JOINT``, seeds)
+     - ``M``
+     - Per-mode
+     - Offset
+     - Beat
+     - Offset and beat
+   * - RTL tones of the table (``odd``, 1 to 6)
+     - 8
+     - -33.5
+     - -38.1
+     - -50.1
+     - -89.4
+   * -
+     - 16
+     - -45.5
+     - -44.7
+     - -97.0
+     - -97.5
+   * - one tone within 0.0045 fs of every odd multiple in 0.02 to 0.40 fs
+       (``odd``, 1 to 6)
+     - 8
+     - -37.6
+     - -39.7
+     - -80.0
+     - -87.2
+   * -
+     - 16
+     - -35.4
+     - -37.1
+     - -72.3
+     - -90.7
+   * - exact odd multiples (``shared``, 1 to 3)
+     - 8
+     - -69.1
+     - -73.8
+     - -78.4
+     - -79.2
+   * -
+     - 16
+     - -53.9
+     - -55.9
+     - -77.5
+     - -78.5
+   * - 0.25 to 8 bins from ``fs/16`` and ``3 fs/32`` (``near``, 1)
+     - 8
+     - -33.9
+     - -37.7
+     - -40.3
+     - -83.8
+   * -
+     - 16
+     - -33.1
+     - -37.0
+     - -44.2
+     - -96.2
+   * - two tones in a relation (``two``, 1 to 3)
+     - 8, 16
+     - -71.1, -59.0
+     - -71.0, -59.6
+     - -71.1, -59.0
+     - -71.0, -59.6
+   * - noise, wide and ``fs/16`` wide (``noise``, 1)
+     - 8, 16
+     - -79.8, -76.8
+     - -78.8, -76.9
+     - -79.8, -76.8
+     - -78.8, -76.9
+   * - use case 4, alternating tones (``hold``, 1, ``KL=8``)
+     - 8
+     - 3,189, 794
+     - 3,431, 533
+     - 1,959, 864
+     - 1,931, 627
+   * -
+     - 16
+     - 24,625, 2,258
+     - 25,393, 2,238
+     - 24,122, 2,208
+     - 24,556, 1,973
+
+The use case 2 grid of ``make -C dv/study run SET=beat SEEDS=1 BUILDS=3``
+(reset values R, with the offset J, with the offset and the beat JB, worst own
+spur in dBFS, seed 1) shows the additions leave the other inputs where they
+were. The beat takes no line on noise, so JB equals J there, and the offset
+moves single noise runs by up to 5 dB either way, because it captures other
+blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - (8, 12, 15) R, J, JB
+     - (16, 14, 23) R, J, JB
+     - (4, 10, 7) R, J, JB
+   * - noise over the four wide bands
+     - -79.8, -78.8, -78.8
+     - -77.4, -79.9, -79.9
+     - -60.2, -57.3, -57.3
+   * - noise fs/16 wide
+     - -85.2, -83.9, -83.9
+     - -87.1, -87.8, -87.8
+     - -58.7, -60.3, -60.3
+   * - noise fs/64 wide
+     - -84.9, -83.7, -83.7
+     - -91.2, -91.5, -91.5
+     - -73.2, -76.6, -76.6
+   * - noise fs/256 wide
+     - -85.4, -86.1, -86.1
+     - -92.4, -91.1, -91.1
+     - -78.8, -74.2, -74.2
+   * - tones drawn over the band
+     - -92.3, -93.8, -93.8
+     - -91.9, -91.4, -91.4
+     - -85.4, -88.2, -88.2
+   * - exact odd multiples
+     - -64.5, -37.6, -80.9
+     - -58.4, -58.3, -77.3
+     -
+   * - drift, tone
+     - -74.0, -74.1, -74.1
+     - -74.3, -74.2, -74.2
+     - -73.3, -73.8, -73.8
+   * - drift, noise over 0.02 to 0.40 fs
+     - -63.7, -62.6, -62.6
+     - -68.7, -68.2, -68.2
+     - -54.6, -53.6, -53.6
+
+In the model of ``make study``, whose weights are not zeroed near the tone,
+the offset alone makes an exact odd multiple worse at ``M = 8``, and the beat
+recovers it.
+
+In double precision the capture offset with the beat meets -72 dBFS on every
+tone near an odd multiple that was run: the seven tones that missed on the
+RTL and one draw within 0.0045 fs of every odd multiple at ``M`` = 8 and 16,
+for seeds 1 to 6 (96 runs, of which the per-mode solve misses 65), the exact
+odd multiples and the tones 0.25 to 8 bins away. The worst run is -77.3 dBFS,
+on an exact odd multiple at ``M = 16`` in the use case 2 grid, and every tone
+off an exact odd multiple stays below -83 dBFS. Neither part suffices alone.
+The offset does not help two tones in an exact relation, which keep their
+figures, and use case 4 is still missed by more than a factor of ten on the
+alternating tones. The RTL, the bit-exact
+model and the integer widths of the beat were not built or run, the capture
+offset was not checked against the RTL's drop and verdict rules beyond the
+margins above, and the joint solves were not measured with these additions.
+
 Parameters
 ----------
 

@@ -21,7 +21,7 @@ $(BUILD_DIR)/study: $(SRCS) $(ROOT)/dv/study/tic_model_spectral.h
 run: $(BUILD_DIR)/study
 	$(if $(CACHE),mkdir -p $(CACHE) &&) STUDY_CACHE=$(CACHE) $(BUILD_DIR)/study $(SET) $(SEEDS) $(JOBS) $(BUILDS) "$(GROUPS)"
 
-# joint solve of coupled modes; JOINT is shared, near, two, hold, noise, cost or step, and
+# joint solve of coupled modes; JOINT is shared, near, odd, two, hold, noise, cost or step, and
 # JOINT_ARGS replaces SET, SEEDS, JOBS and KL for cost and step
 JOINT ?= shared
 JOINT_ARGS ?=

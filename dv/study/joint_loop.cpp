@@ -147,7 +147,7 @@ double tones_spur_dbfs(const sp::Mismatch& truth, const sp::Coef& coef, int num_
   return 20.0 * std::log10(std::max(worst, 1e-12));
 }
 
-JointLoop::JointLoop(const Config& cfg) : cfg_(cfg) {
+JointLoop::JointLoop(const Config& cfg) : cfg_(cfg), clock_(cfg) {
   nc_ = cfg.num_ch;
   nx_ = 2 * (nc_ - 1);
   half_ = (cfg.diff_taps - 1) / 2;
@@ -156,7 +156,6 @@ JointLoop::JointLoop(const Config& cfg) : cfg_(cfg) {
   scale_ = std::ldexp(1.0, 13 - cfg.data_w);
   window_words_ = (uint64_t{1} << cfg.win_log2) * nc_ / sp::kLanes;
   verdict_delay_ = uint64_t{18} * nc_ + 19;
-  next_slot_ = cfg.slot_phase;
   pass_len_ = cfg.pass > 0 ? cfg.pass : sp::pass_slots(nc_);
   form_len_ = cfg.form > 0 ? cfg.form : sp::form_slots(nc_);
 
@@ -201,9 +200,9 @@ void JointLoop::run_window(const std::vector<int16_t>& codes) {
   correct(codes);
 
   const uint64_t end = t0 + window_words_;
-  while (next_slot_ < end) {
-    const uint64_t t = next_slot_;
-    next_slot_ += cfg_.slot;
+  while (clock_.next() < end) {
+    const uint64_t t = clock_.next();
+    clock_.advance();
     if (t >= pause_start_ && t < pause_end_) {
       ++counts_.paused;
       continue;
@@ -318,6 +317,7 @@ void JointLoop::capture(uint64_t time, uint64_t first_sample) {
     lines_.swap(lines_next_);
     relations_.swap(relations_next_);
     pairs_.swap(pairs_next_);
+    beat_line_ = beat_line_next_;
     have_r_ = true;
     have_r_next_ = false;
   }
@@ -389,6 +389,7 @@ void JointLoop::capture(uint64_t time, uint64_t first_sample) {
     for (int i = 0; i < nx_; ++i)
       for (int j = 0; j < i; ++j) blk.h[i * nx_ + j] = std::conj(blk.h[j * nx_ + i]);
   }
+  if (have_r_ && beat_line_.bin >= 0) blk.beat.add(y[beat_line_.bin]);
   if (have_r_ && cfg_.solver != kPerMode) {
     blk.pairs.resize(pairs_.size());
     for (size_t i = 0; i < pairs_.size(); ++i) blk.pairs[i] = std::conj(y[pairs_[i].f]) * y[pairs_[i].g];
@@ -422,6 +423,7 @@ void JointLoop::verdict(uint64_t time) {
       for (size_t i = 0; i < h_sum_.size(); ++i) h_sum_[i] += blk.h[i];
       for (size_t i = 0; i < rhs_sum_.size(); ++i) rhs_sum_[i] += blk.rhs[i];
     }
+    beat_.add(blk.beat);
     if (pair_sum_.size() != pairs_.size()) pair_sum_.assign(pairs_.size(), 0.0);
     if (blk.pairs.size() == pair_sum_.size())
       for (size_t i = 0; i < pair_sum_.size(); ++i) pair_sum_[i] += blk.pairs[i];
@@ -508,6 +510,7 @@ void JointLoop::verdict(uint64_t time) {
       r_next_[f] = zero ? 0.0 : 1.0 / (power_[f] + floor);
     }
     if (cfg_.solver != kPerMode) find_lines(power_, lines_next_, relations_next_, pairs_next_);
+    beat_line_next_ = cfg_.beat ? sp::find_beat(power_, masked_, taper_, nc_, cfg_.beat_bins) : sp::BeatLine();
     have_r_next_ = true;
     r_time_ = form_start + form_len_;
     pause_start_ = time;
@@ -523,6 +526,7 @@ void JointLoop::verdict(uint64_t time) {
     std::fill(h_sum_.begin(), h_sum_.end(), 0.0);
     std::fill(rhs_sum_.begin(), rhs_sum_.end(), 0.0);
     pair_sum_.clear();
+    beat_ = sp::BeatSums();
     epoch_blocks_ = 0;
     ++epoch_;
   }
@@ -561,10 +565,34 @@ void JointLoop::solve(sp::Coef& next, int kg, int ks, bool& related) {
   };
   auto pair_mode = [nc](int k) { return std::min(k, nc - k); };
 
+  // the beat image as one more observation of its mode, and of the mirror mode in the exact fit
+  double s0[sp::kMaxCh / 2 + 1] = {};
+  for (int k = 1; k <= nc / 2; ++k) s0[k] = sums_[k][0];
+  sp::BeatRow row;
+  const bool beat = sp::beat_row(beat_, beat_line_, taper_, nc, s0, row);
+  if (beat) {
+    for (int j = 0; j < 3; ++j) sums_[row.mode][j] += row.s[j];
+    u_[row.mode] += row.u;
+    v_[row.mode] += row.v;
+  }
+
   if (cfg_.solver == kExact) {
     hm = h_sum_;
     rv = rhs_sum_;
     coupled = (1u << (nc / 2)) - 1;
+    for (int k : {row.mode, nc - row.mode}) {
+      if (!beat || (k != row.mode && 2 * k == nc)) continue;
+      const bool mirror = k != row.mode;
+      const double sign = mirror ? -1.0 : 1.0;
+      const int a = index(k, 0);
+      const int b = index(k, 1);
+      hm[a * nx + a] += row.s[0];
+      hm[a * nx + b] += sign * row.s[1];
+      hm[b * nx + a] += sign * row.s[1];
+      hm[b * nx + b] += row.s[2];
+      rv[a] += mirror ? std::conj(row.u) : row.u;
+      rv[b] += mirror ? -std::conj(row.v) : row.v;
+    }
   } else {
     per_mode();
   }

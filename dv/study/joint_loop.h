@@ -113,6 +113,7 @@ class JointLoop {
     std::vector<cplx> rhs;
     // lobe products of the epoch's relations, one per ordered bin pair
     std::vector<cplx> pairs;
+    sp::BeatSums beat;
   };
   struct PowerAdd {
     uint64_t pass_start = 0;
@@ -165,6 +166,8 @@ class JointLoop {
   std::vector<Line> lines_next_;
   std::vector<Relation> relations_next_;
   std::vector<BinPair> pairs_next_;
+  sp::BeatLine beat_line_;
+  sp::BeatLine beat_line_next_;
   bool have_r_ = false;
   bool have_r_next_ = false;
   uint64_t r_time_ = 0;
@@ -174,7 +177,7 @@ class JointLoop {
   uint64_t form_len_ = 0;
   std::vector<PowerAdd> power_adds_;
   uint64_t valid_from_ = 0;
-  uint64_t next_slot_ = 0;
+  sp::CaptureClock clock_;
   std::vector<Block> flight_;
 
   std::vector<double> power_;
@@ -184,6 +187,7 @@ class JointLoop {
   std::vector<cplx> h_sum_;
   std::vector<cplx> rhs_sum_;
   std::vector<cplx> pair_sum_;
+  sp::BeatSums beat_;
   uint64_t epoch_blocks_ = 0;
   uint64_t epoch_ = 0;
 

@@ -244,6 +244,18 @@ std::vector<Candidate> candidates(const std::string& set, int kl) {
     out.erase(out.begin(), out.begin() + 2);
     return out;
   }
+  if (set == "beat") {
+    // the per-mode solve with the capture offset, the beat image, and both
+    out.erase(out.begin() + 1, out.end());
+    c = out[0].cfg;
+    c.jitter_log2 = 5;
+    out.push_back({"permode+j", c});
+    c.beat = true;
+    out.push_back({"permode+jb", c});
+    c.jitter_log2 = 0;
+    out.push_back({"permode+b", c});
+    return out;
+  }
   if (set == "ridge") {
     out.erase(out.begin() + 1, out.end());
     for (int r : {1, 2, 3, 4, 5, 6}) {
@@ -289,6 +301,32 @@ std::vector<Case> cases_of(const std::string& group, int seeds) {
           std::snprintf(name, sizeof name, "%+.2f", s * d);
           push(kB8, std::string("fs16") + name, {tone(1.0 / 16 + s * d / 512.0, a8)}, 0, 0, false);
           push(kB16, std::string("3fs32") + name, {tone(3.0 / 32 + s * d / 512.0, a16)}, 0, 0, false);
+        }
+      }
+    }
+    if (group == "odd") {
+      // tones that missed on the RTL, then one draw within 0.0045 fs of every odd multiple of
+      // fs / (2 NUM_CH) in 0.02 to 0.40 fs
+      for (double f : {0.06192, 0.06347, 0.18854, 0.31194, 0.31196}) {
+        char name[32];
+        std::snprintf(name, sizeof name, "rtl%.5f", f);
+        push(kB8, name, {tone(f, a8)}, 0, 0, false);
+      }
+      for (double f : {0.15569, 0.15571}) {
+        char name[32];
+        std::snprintf(name, sizeof name, "rtl%.5f", f);
+        push(kB16, name, {tone(f, a16)}, 0, 0, false);
+      }
+      uint64_t state = 0x9E3779B97F4A7C15ull * static_cast<uint64_t>(seed);
+      for (const Build& b : {kB8, kB16}) {
+        const double m = b.num_ch;
+        for (int j = 1; j / (2 * m) < 0.40; j += 2) {
+          state = state * 6364136223846793005ull + 1442695040888963407ull;
+          const double d = 0.0045 * (2.0 * static_cast<double>(state >> 11) * 0x1.0p-53 - 1.0);
+          const double f = j / (2 * m) + d;
+          char name[32];
+          std::snprintf(name, sizeof name, "%d/%d%+.5f", j, 2 * b.num_ch, d);
+          push(b, name, {tone(f, tone_amplitude(b.data_w))}, 0, 0, false);
         }
       }
     }

@@ -326,6 +326,20 @@ std::vector<Candidate> candidates(const std::string& set) {
     }
     return out;
   }
+  if (set == "beat") {
+    // the reset values alone, with the capture offset, and with the beat image as well
+    out.clear();
+    c = base;
+    c.est_log2 = c.est_cold_log2 = 4;
+    c.cold_epochs = 6;
+    c.kg = c.ks = 1;
+    add("reset", c);
+    c.jitter_log2 = 5;
+    add("reset+j", c);
+    c.beat = true;
+    add("reset+jb", c);
+    return out;
+  }
   if (set == "taper") {
     c = base;
     c.window = sp::kBlackman;

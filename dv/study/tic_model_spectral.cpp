@@ -163,7 +163,117 @@ double offset_dbfs(const Mismatch& truth, const Coef& coef, int num_ch, int data
   return 20.0 * std::log10(std::max(worst / std::ldexp(1.0, data_w - 1), 1e-12));
 }
 
-Loop::Loop(const Config& cfg) : cfg_(cfg) {
+void BeatSums::add(std::complex<double> y) {
+  const cplx y2 = y * y;
+  p += y2;
+  q += std::norm(y);
+  pq += y2 * std::norm(y);
+  ++blocks;
+}
+
+void BeatSums::add(const BeatSums& other) {
+  p += other.p;
+  q += other.q;
+  pq += other.pq;
+  blocks += other.blocks;
+}
+
+cplx window_kernel(const std::vector<double>& taper, double x) {
+  cplx sum = 0.0;
+  for (int n = 0; n < kBlock; ++n) sum += taper[n] * std::polar(1.0, -2.0 * kPi * x * n / kBlock);
+  return sum;
+}
+
+BeatLine find_beat(const std::vector<double>& power, const std::vector<bool>& masked,
+                   const std::vector<double>& taper, int num_ch, double max_bins) {
+  // the strongest peak of P, 18 dB above P three bins either side
+  BeatLine line;
+  int best = -1;
+  for (int f = 4; f < kHalf - 3; ++f) {
+    if (masked[f] || masked[f - 1] || masked[f + 1]) continue;
+    if (!(power[f] > power[f - 1] && power[f] >= power[f + 1])) continue;
+    if (power[f] < std::ldexp(std::max(power[f - 3], power[f + 3]), 6)) continue;
+    if (best < 0 || power[f] > power[best]) best = f;
+  }
+  if (best < 0) return line;
+
+  // fraction of a bin from the ratio of the neighbours, by bisection on the window's kernel
+  const double ratio = power[best + 1] / std::max(power[best - 1], 1e-300);
+  double lo = -0.5;
+  double hi = 0.5;
+  for (int i = 0; i < 30; ++i) {
+    const double x = 0.5 * (lo + hi);
+    const double r = std::norm(window_kernel(taper, 1.0 - x)) / std::norm(window_kernel(taper, 1.0 + x));
+    (r < ratio ? lo : hi) = x;
+  }
+  const double freq = best + 0.5 * (lo + hi);
+  const int spacing = kBlock / num_ch;
+  const int mode = static_cast<int>(std::lround(2.0 * freq / spacing));
+  const double offset = 2.0 * freq - mode * spacing;
+  if (mode % 2 == 0 || std::fabs(offset) > max_bins) return line;
+  line.bin = best;
+  line.freq = freq;
+  line.mode = mode % num_ch;
+  line.offset = offset;
+  return line;
+}
+
+// The image of mode m of the tone's negative component lies offset bins below the tone, and at
+// the peak bin the block holds Y = A D0 + H conj(A) D1. Once the phase of A turns from block to
+// block, cov(Y^2, |Y|^2) / mean(|Y|^2)^2 is H D1 / conj(D0).
+bool beat_row(const BeatSums& sums, const BeatLine& line, const std::vector<double>& taper, int num_ch,
+              const double* s0, BeatRow& row) {
+  if (line.bin < 0 || sums.blocks < 2) return false;
+  const double n = static_cast<double>(sums.blocks);
+  const double q = sums.q / n;
+  if (!(q > 0.0)) return false;
+  const cplx z = (sums.pq / n - sums.p / n * q) / (q * q);
+  const double x0 = line.bin - line.freq;
+  const cplx d0 = window_kernel(taper, x0);
+  const cplx d1 = window_kernel(taper, x0 + line.offset);
+  cplx image = z * std::conj(d0) / d1;
+
+  // mode m at the tone's negative regressor, or its mirror at the positive one
+  int k = line.mode;
+  double nu = -line.freq;
+  if (2 * k > num_ch) {
+    k = num_ch - k;
+    nu = -nu;
+    image = std::conj(image);
+  }
+  const double w = s0[k];
+  if (!(w > 0.0)) return false;
+  row.mode = k;
+  row.s[0] = w;
+  row.s[1] = w * nu;
+  row.s[2] = w * nu * nu;
+  row.u = w * image;
+  row.v = w * nu * image;
+  return true;
+}
+
+CaptureClock::CaptureClock(const Config& cfg)
+    : slot_(static_cast<uint64_t>(cfg.slot)),
+      period_start_(static_cast<uint64_t>(cfg.slot_phase)),
+      qual_words_(static_cast<uint64_t>(16 * cfg.num_ch)),
+      mask_((1u << cfg.jitter_log2) - 1) {
+  draw();
+}
+
+void CaptureClock::draw() {
+  const uint64_t capture = kBlock / kLanes;
+  const uint64_t start = period_start_ + 8 * (lfsr_ & mask_);
+  const uint64_t block = start - start % qual_words_;
+  offset_ = std::min(start, block + qual_words_ - capture) - period_start_;
+}
+
+void CaptureClock::advance() {
+  period_start_ += slot_;
+  for (int i = 0; i < 8; ++i) lfsr_ = (lfsr_ >> 1) ^ ((lfsr_ & 1u) ? 0xB400u : 0u);
+  draw();
+}
+
+Loop::Loop(const Config& cfg) : cfg_(cfg), clock_(cfg) {
   half_ = (cfg.diff_taps - 1) / 2;
   for (int k = 1; k <= half_; ++k)
     h_[k] = std::ldexp(tic_diff_coef(cfg.diff_taps, k), -TIC_DIFF_H_FRAC);
@@ -171,7 +281,6 @@ Loop::Loop(const Config& cfg) : cfg_(cfg) {
   window_words_ = (uint64_t{1} << cfg.win_log2) * cfg.num_ch / kLanes;
   // verdict in the word slot 18 NUM_CH + 19 after its window ends, as tic_stats sees it
   verdict_delay_ = uint64_t{18} * cfg.num_ch + 19;
-  next_slot_ = cfg.slot_phase;
   pass_len_ = cfg.pass > 0 ? cfg.pass : pass_slots(cfg.num_ch);
   form_len_ = cfg.form > 0 ? cfg.form : form_slots(cfg.num_ch);
 
@@ -220,9 +329,9 @@ void Loop::run_window(const std::vector<int16_t>& codes) {
 
   // captures of this window
   const uint64_t end = t0 + window_words_;
-  while (next_slot_ < end) {
-    const uint64_t t = next_slot_;
-    next_slot_ += cfg_.slot;
+  while (clock_.next() < end) {
+    const uint64_t t = clock_.next();
+    clock_.advance();
     if (t >= pause_start_ && t < pause_end_) {
       ++counts_.paused;
       continue;
@@ -278,6 +387,7 @@ void Loop::capture(uint64_t time, uint64_t first_sample) {
   ++counts_.captured;
   if (have_r_next_ && time >= r_time_) {
     r_.swap(r_next_);
+    beat_line_ = beat_line_next_;
     have_r_ = true;
     have_r_next_ = false;
   }
@@ -341,6 +451,7 @@ void Loop::capture(uint64_t time, uint64_t first_sample) {
     blk.mirror_u[k] = mirror_c;
     blk.mirror_s[k] = mirror_p;
   }
+  if (have_r_ && beat_line_.bin >= 0) blk.beat.add(y[beat_line_.bin]);
   flight_.push_back(std::move(blk));
 }
 
@@ -371,6 +482,7 @@ void Loop::verdict(uint64_t time) {
       mirror_u_[k] += blk.mirror_u[k];
       mirror_s_[k] += blk.mirror_s[k];
     }
+    beat_.add(blk.beat);
   }
   flight_.swap(keep);
 
@@ -434,6 +546,7 @@ void Loop::verdict(uint64_t time) {
     }
     const double floor = std::ldexp(mean / std::max(bins, 1), -cfg_.floor_log2);
     for (int f = 0; f < kBlock; ++f) r_next_[f] = 1.0 / (power_[f] + floor);
+    beat_line_next_ = cfg_.beat ? find_beat(power_, masked_, taper_, nc, cfg_.beat_bins) : BeatLine();
     have_r_next_ = true;
     r_time_ = form_start + form_len_;
     pause_start_ = time;
@@ -448,6 +561,7 @@ void Loop::verdict(uint64_t time) {
       mirror_u_[k] = 0.0;
       mirror_s_[k] = 0.0;
     }
+    beat_ = BeatSums();
     epoch_blocks_ = 0;
     ++epoch_;
   }
@@ -460,6 +574,17 @@ void Loop::solve(Coef& next, int kg, int ks) {
   cplx a[kMaxCh / 2 + 1] = {};
   cplx b[kMaxCh / 2 + 1] = {};
   held_mask_ = 0;
+
+  // the beat image as one more observation of its mode
+  double s0[kMaxCh / 2 + 1] = {};
+  for (int k = 1; k <= nc / 2; ++k) s0[k] = sums_[k][0];
+  BeatRow row;
+  if (beat_row(beat_, beat_line_, taper_, nc, s0, row)) {
+    for (int j = 0; j < 3; ++j) sums_[row.mode][j] += row.s[j];
+    u_[row.mode] += row.u;
+    v_[row.mode] += row.v;
+  }
+
   for (int k = 1; k <= nc / 2; ++k) {
     const double s0 = sums_[k][0];
     const double s1 = sums_[k][1];

@@ -34,11 +34,20 @@ struct Config {
   bool mirror_mask = false;
   // hold a mode whose mirror bins carry a coherent line
   bool mirror_hold = true;
+  // observe the image that a tone near an odd multiple of fs / (2 NUM_CH) puts within
+  // beat_bins of itself from the beat of the tone's peak bin across blocks
+  bool beat = false;
+  double beat_bins = 2.0;
 
   // timeline in word slots; a block completes 2 slot + 64 after its capture, its pass starts
   // one slot after the capture, and 0 for pass or form takes the lengths of the estimator
   int slot = 1024;
   int slot_phase = 512;
+  // each capture starts 8 r word slots after slot_phase, r a pseudo-random number of jitter_log2
+  // bits, so that lines whose products keep their phase at a fixed block spacing turn from block
+  // to block; a capture that would cross a qualifier block starts at the last sub-block that
+  // keeps it inside
+  int jitter_log2 = 0;
   int pass = 0;
   int form = 0;
   int first_log2 = 4;
@@ -79,6 +88,58 @@ struct Counts {
   uint64_t held = 0;
 };
 
+// capture starts, one per period of cfg.slot word slots; the offset comes from a 16-bit
+// Galois LFSR (taps 0xB400) stepped eight times per period, paused or not
+class CaptureClock {
+ public:
+  explicit CaptureClock(const Config& cfg);
+  uint64_t next() const { return period_start_ + offset_; }
+  void advance();
+
+ private:
+  void draw();
+
+  uint64_t slot_ = 1024;
+  uint64_t period_start_ = 0;
+  uint64_t qual_words_ = 128;
+  uint32_t mask_ = 0;
+  uint32_t lfsr_ = 1;
+  uint64_t offset_ = 0;
+};
+
+// a tone whose image through mode `mode` of its negative component lies `offset` bins from it
+struct BeatLine {
+  int bin = -1;
+  double freq = 0.0;  // bins
+  int mode = 0;
+  double offset = 0.0;
+};
+
+// Y^2, |Y|^2 and their product at the beat line's peak bin, over blocks
+struct BeatSums {
+  std::complex<double> p = 0.0;
+  double q = 0.0;
+  std::complex<double> pq = 0.0;
+  uint64_t blocks = 0;
+  void add(std::complex<double> y);
+  void add(const BeatSums& other);
+};
+
+// what the beat adds to the per-mode sums of mode `mode`
+struct BeatRow {
+  int mode = 0;
+  double s[3] = {};
+  std::complex<double> u = 0.0;
+  std::complex<double> v = 0.0;
+};
+
+std::complex<double> window_kernel(const std::vector<double>& taper, double x);
+BeatLine find_beat(const std::vector<double>& power, const std::vector<bool>& masked,
+                   const std::vector<double>& taper, int num_ch, double max_bins);
+// s0 holds S0 of every mode, which weights the row; false when the sums give no image
+bool beat_row(const BeatSums& sums, const BeatLine& line, const std::vector<double>& taper, int num_ch,
+              const double* s0, BeatRow& row);
+
 class Loop {
  public:
   explicit Loop(const Config& cfg);
@@ -107,6 +168,7 @@ class Loop {
     double s[kMaxCh / 2 + 1][3];
     std::complex<double> mirror_u[kMaxCh / 2 + 1];
     double mirror_s[kMaxCh / 2 + 1];
+    BeatSums beat;
   };
 
   void verdict(uint64_t time);
@@ -142,6 +204,8 @@ class Loop {
   std::vector<bool> masked_;
   std::vector<double> r_;
   std::vector<double> r_next_;
+  BeatLine beat_line_;
+  BeatLine beat_line_next_;
   bool have_r_ = false;
   bool have_r_next_ = false;
   uint64_t r_time_ = 0;
@@ -157,7 +221,7 @@ class Loop {
   };
   std::vector<PowerAdd> power_adds_;
   uint64_t valid_from_ = 0;
-  uint64_t next_slot_ = 0;
+  CaptureClock clock_;
   std::vector<Block> flight_;
 
   // epoch sums
@@ -167,6 +231,7 @@ class Loop {
   double sums_[kMaxCh / 2 + 1][3] = {};
   std::complex<double> mirror_u_[kMaxCh / 2 + 1];
   double mirror_s_[kMaxCh / 2 + 1] = {};
+  BeatSums beat_;
   uint64_t epoch_blocks_ = 0;
   uint64_t epoch_ = 0;
 
