@@ -139,10 +139,17 @@ brackets is the worst probe of the row over the whole band from 0.02 to
 0.40 fs. A tone entry gives its own spurs. Each row is one perf test, run as
 `make -C dv run CFG=<build> PERF=1 TEST=<test>` on the RTL of release 1.1,
 whose estimator took one block every 2,048 word clocks, with the RTL equal to
-the model in every case. These perf tests were not run again on this RTL,
-which takes one block every 1,024 word clocks. The bit-exact closed loop of
-the new timeline gives its own figures for the default build in
+the model in every case. Apart from `est_grid_tones`,
+`est_near_shared_tones` and `drift`, these perf tests were not run again on
+this RTL, which takes one block every 1,024 word clocks. The bit-exact closed
+loop of the new timeline gives its own figures for the default build in
 `doc/estimator.rst` (Parameters). Bold entries miss the target.
+`est_grid_tones`, `est_near_shared_tones` and `drift` were run on this RTL,
+with tones drawn over the whole band less the blind bands of use case 4
+(0.004 fs either side of a multiple of fs/NUM_CH, and of an odd multiple of
+fs/8 at NUM_CH 4). Release 1.1 gave -92.3 to -94.2, -85.8 to -89.3 and -91.9
+to -97.4 dBFS on `est_grid_tones` and -69.6, -69.2 and -68.9 on `drift`,
+with tones drawn clear of every multiple of fs/(2 NUM_CH).
 
 | Test | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
 |---|---|---|---|
@@ -150,15 +157,16 @@ the new timeline gives its own figures for the default build in
 | `est_grid_fs16`: fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -90.8, -80.4, -91.0, -88.7, **-67.2** (-67.2) | -80.6, -73.9, -77.0, -78.2, **-65.6** (-65.0) | -77.5, -82.3, -91.2, -84.9, -79.4 (-77.6) |
 | `est_grid_fs64`: the same centres | -88.1, -90.2, -89.0, -91.0, **-53.2** (-53.2) | -82.0, -80.2, -83.6, -82.2, -73.2 (-60.2) | -96.2, -94.9, -93.3, -95.4, **-60.8** (-60.8) |
 | `est_grid_fs256`: the same centres | -89.0, -90.0, -92.6, -90.8, -78.8 (-75.3) | -79.9, -81.4, -82.6, -80.2, -79.2 (-64.4) | -94.9, -94.8, -91.7, -94.1, -73.5 (-73.5) |
-| `est_grid_tones`: four tones drawn over the band | -92.3 to -94.2 | -85.8 to -89.3 | -91.9 to -97.4 |
+| `est_grid_tones`: four tones drawn over the band | -91.9 to -94.5 | -86.0 to -88.6 | -89.4 to -101.4 |
+| `est_near_shared_tones`: fs/16 - 0.00057, fs/16 + 0.00099, 3 fs/16 + 0.00105, 5 fs/16 - 0.00057, 5 fs/16 - 0.00053 (default), 5 fs/32 - 0.00057, 5 fs/32 - 0.00053 (large), then six tones drawn within 0.0045 fs of odd multiples of fs/(2 NUM_CH) | **-40.2**, **-51.7**, **-47.5**, **-48.1**, **-53.7**; drawn **-43.9**, -79.1 to -93.6 | use case 4 hold on the draws in a blind band: **two of six move gain and skew by 484 and 117, and 247 and 44 units** | **-46.2**, **-56.4**; drawn **-43.1**, -86.5 to -98.5 |
 | `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | -75.5, -85.8, -87.6 | not applicable | **-55.3**, **-44.9**, **-59.3**, -79.1, -83.5, -92.6 |
 | `converge_noise_cold`, worst probe over the band | -77.0 | **-67.1** | -77.0 |
 | `converge_noise_cold_sched`: KG and KS 2 from EST_EPOCH 12, 3 from 18 | -82.2 | **-64.8** | -89.6 |
 | `converge_pulsed` | -89.3 | -86.7 | -86.7 |
-| `drift` (use case 3, target -66), worst over the ramp | -69.6 | -69.2 | -68.9 |
+| `drift` (use case 3, target -66), worst over the ramp | -75.3 | -74.4 | -73.5 |
 
 Seeds 2 and 3 draw other mismatches, tones and noise (`SEED=2` and `SEED=3`
-on the same command), on the same RTL:
+on the same command), each row on the RTL of its row above:
 
 | Test | Seed | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
 |---|---|---|---|---|
@@ -170,8 +178,10 @@ on the same command), on the same RTL:
 | `est_grid_fs64` | 3 | -91.0, -90.6, -86.0, -90.7, **-47.0** (-47.0) | -81.9, -78.1, -82.9, -78.9, -73.9 (-64.0) | -95.8, -91.8, -97.9, -98.6, **-51.5** (-51.5) |
 | `est_grid_fs256` | 2 | -92.7, -90.3, -87.4, -86.8, -72.8 (-72.6) | -76.0, -78.5, -82.8, -83.2, -79.5 (-58.3) | -95.8, -94.7, -93.0, -95.7, -74.8 (-74.7) |
 | `est_grid_fs256` | 3 | -91.2, -91.8, -88.0, -89.3, -88.6 (-78.8) | -78.8, -78.4, -76.8, -80.0, -77.8 (-61.2) | -92.8, -91.7, -93.3, -94.1, -76.7 (-76.7) |
-| `est_grid_tones` | 2 | -96.5 to -89.7 | -89.7 to -85.5 | -97.4 to -89.9 |
-| `est_grid_tones` | 3 | -94.3 to -92.1 | -89.8 to -85.9 | -97.6 to -85.3 |
+| `est_grid_tones` | 2 | **-35.7** (0.188309 fs), -93.3 to -99.9 | -82.3 to -88.7 | -90.3 to -98.4 |
+| `est_grid_tones` | 3 | -89.9 to -96.3 | -84.8 to -91.9 | -93.0 to -96.1 |
+| `est_near_shared_tones` | 2 | **-38.6**, **-55.0**, **-47.2**, **-47.5**, **-34.3**; drawn **-47.6**, -89.1 to -97.1 | held within the limits; -87.8, -88.0 outside the bands | **-47.0**, **-49.3**; drawn **-47.9**, -91.5 to -99.9 |
+| `est_near_shared_tones` | 3 | **-37.9**, **-50.6**, **-49.9**, **-43.5**, **-50.0**; drawn **-43.0**, **-45.3**, -92.6 to -94.4 | held within the limits; -87.1, -88.2 outside the bands | **-50.3**, **-46.2**; drawn **-44.1**, **-52.4**, -95.6 to -97.7 |
 | `est_exact_tones` | 2 | -82.5, -86.9, -84.0 | not applicable | **-66.5**, **-63.4**, -83.8, -81.8, -89.2, -90.2 |
 | `est_exact_tones` | 3 | -89.1, -86.0, -88.3 | not applicable | **-66.2**, -85.3, -86.4, -81.9, -81.4, -90.4 |
 | `converge_noise_cold` | 2 | -78.4 | **-54.8** | -84.6 |
@@ -255,12 +265,34 @@ build beside other runs (48 minutes alone at release 1.1).
     seeds, but the bit-exact closed loop (`closed_loop --tone 0.0625 --seed
     N` of `make -C dv/modelrun`) gives -31.6 to -83.8 dBFS for fs/16 at
     seeds 2 to 6, which draw other mismatches than the perf test.
+- A tone within about 0.001 fs of an odd multiple of fs/(2 NUM_CH) misses
+  use case 2 at NUM_CH 8 and 16. Its images through two modes, and one of
+  them under the tone itself, lie under one main lobe of the 512-sample
+  block, so neither the per-mode solve nor the joint fit of
+  `doc/estimator.rst` (Coupled modes) can null them. `est_near_shared_tones`
+  (perf, seeds 1 to 3) leaves -34.3 to -55.0 dBFS on every such tone at the
+  default build and -43.1 to -56.4 at the large build, and -79.1 to -99.9
+  on every tone 0.0015 fs or more away. `est_grid_tones` at seed 2 draws
+  0.188309 fs (3 fs/16 + 0.00081) and leaves -35.7 dBFS at the default
+  build. In double precision a pseudo-random capture offset together with a
+  beat estimate of the image under the tone meets -72 dBFS on every such
+  tone that was run, -77.3 dBFS at worst (`make -C dv/study joint
+  JOINT=odd SET=beat`, `doc/estimator.rst`, Tones near an odd multiple).
+  Its RTL and bit-exact model are not built.
+- At NUM_CH 4 the sub-block test stops tripping about 0.0035 fs from an odd
+  multiple of fs/8, inside its 0.004 fs blind band. `est_near_shared_tones`
+  (perf, small build, seed 1) moved gain by 484 and skew by 117 units on
+  0.371414 fs (3 fs/8 - 0.00359), and by 247 and 44 on 0.378952 fs
+  (3 fs/8 + 0.00395), against limits of 157 and 13, with every window under
+  them eligible. The other draws in a blind band over seeds 1 to 3 moved at
+  most 23 and 5, and the spur target returned after every case.
 - A coherent tone within about 0.0035 fs of a multiple of fs / (2 NUM_CH)
   can still bias a mode, because the edge of its main lobe falls on pairs
   with a weight. `tone_bias --scan` (`make -C dv/modelrun bias`, one epoch on
   an ideal converter) finds a bias above -80 dBFS for 56 of 378 tones at
   NUM_CH 16 and 27 at NUM_CH 8, against 95 and 48 with the Blackman window.
-  Every one lies inside the 0.004 fs that the tests' tone draw keeps clear.
+  The tests' tone draw leaves out only the blind bands of use case 4, so
+  it reaches these tones.
 - `converge_pulsed` was run on the RTL at one phase of its bursts. With the
   Blackman window the bit-exact closed loop over 4 to 12 phases gave -37.0
   to -87.5 dBFS without the quiet sub-block drop (DR-18) and -74.2 to -91.4
@@ -325,7 +357,7 @@ build beside other runs (48 minutes alone at release 1.1).
   `est_two_tone_on_mode`, and at the large build `cold_offset_range_large`
   and `cold_offset_range_on_mode`. `est_full_step_w20` was run again after
   its cycle limit was raised, alone at each build. Every other perf test
-  passes.
+  passed. `est_near_shared_tones`, added since, fails at every build.
 - Layout (`make pnr UNIT=<unit>`, default build, WC and BC) of release 1.1:
   `tic_qual` (with the 13-bit statistics delay) routes 35,004 nets with 0 DRC
   errors, +798.2 ps setup and +21.4 ps hold slack. The estimator's units of
