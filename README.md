@@ -58,6 +58,8 @@ same repository and is described in its own section below.
   weights and `P`) are RAM macros behind `rtl/tic_ram_sp.sv`.
 - APB4 register file with foreground override, readback, statistics snapshot,
   sticky status and a level interrupt. The C header is `include/tic_regs.h`.
+  An access held through a reset of the block ends in the first cycle after
+  the reset with PSLVERR and no effect.
 - Parameters `NUM_CH` (4, 8, 16), `DATA_W` (10 to 14) and `DIFF_TAPS` (odd,
   7 to 23).
 
@@ -126,7 +128,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 5 min 50 s | all pass | `make formal-full` |
 | the tests not limited to a CI build, at the nine sets of the sweep, release 1.1 (not run on this release) | 56 of 56 at each set | all pass | `make sweep` |
 | RTL line and branch coverage, three CI builds | 99.1% and 98.4% (with the equalizer's, 99.2% and 98.3% of rtl/) | 90% | `make coverage` |
-| cover points of the test plan | 58 of 58 hit | all | `make coverage` |
+| cover points of the test plan | 59 of 59 hit | all | `make coverage` |
 | synthesized default build in Icarus from unknown state, netlist of release 1.1 (not run on this release's) | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles, in 72 minutes | both checks pass | `make gates` |
 | planted faults (deliberate test bugs on copies) | 50 killed, 1 proven equivalent, 2 waived of 53 (three rows left the table with their lines in the rewritten estimator) | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
@@ -457,6 +459,7 @@ are not yet part of the block (known issues below).
 - APB4 register file with identity, mode, apply, foreground and active
   coefficients, swap counter, status, sticky overrange and saturation per
   channel and a level interrupt. The C header is `include/tic_eq_regs.h`.
+  An access held through a reset ends as on the engine.
 - `tic_eq_solve`, the per-mode LDL^T with a ridge, inverse mode DFT without
   mode 0, steps with a cold schedule, leakage, clamps, mean removal and
   CONVERGED, is built and tested by its own bench. It is instantiated at the
@@ -475,13 +478,13 @@ estimator's design and its study) and `doc/eq_verification.rst`.
 | latency, every mode, CI builds | 10 cycles | 10, same in every mode | `make test` (eq-*: latency_modes, latency_single_words) |
 | output against the bit-exact model, random foreground sets and applies | bit-exact, CI builds | bit-exact | `make test` (eq-*: exact_random_sets, exact_tones_noise, exact_extremes) |
 | output against the double-precision correction, fixed coefficients | within 0.506 LSB | 1 LSB | `make test` (eq-*: double_model) |
-| firmware: registers, strobes, errors, freeze, override, readback, reset under traffic, first cycle after reset, APB wait states | 30 of 30 tests at each CI build | all pass | `make test` (eq-default, eq-small, eq-large) |
+| firmware: registers, strobes, errors, freeze, override, readback, reset under traffic, first cycle after reset, APB wait states, transfers held through reset | 33 of 33 tests at each CI build | all pass | `make test` (eq-default, eq-small, eq-large) |
 | datapath units against an integer and a double reference | 27 of 27 | all pass | `make -C dv/eq/unit/basis test` |
 | solve against its reference, the independent model and a double LDL^T | 42 of 42 at each of seeds 1 to 40 | all pass | `make -C dv/eq/unit/solve test` |
 | solve run, (NUM_CH, EQ_SHAPES) (4, 2), (8, 3), (16, 3) | 950, 2,780, 6,184 cycles | one shortest epoch, 16,384 | `make -C dv/eq/unit/solve test` |
 | coefficient bank: swaps, commits, tags | 33 of 33 | all pass | `make -C dv/eq/unit/coef test` |
 | proofs of latency, the atomic swap, the commit rules and the register file | eq_latency, eq_swap, eq_swap_coef and eq_regs pass, unbounded, 1 min 1 s, 6 min 59 s, 8 min 15 s and 43 s beside the CI tests | all pass | `make formal` |
-| RTL line and branch coverage, three CI builds and the coefficient bank and solve benches | 99.2% and 98.2% | 90% | `make coverage` |
+| RTL line and branch coverage, three CI builds and the coefficient bank and solve benches | 99.2% and 97.9% | 90% | `make coverage` |
 | cover points of the test plan | 53 of 53 hit | all | `make coverage` |
 | planted faults (deliberate test bugs on copies) | 14 killed, 1 proven equivalent of 15 | all killed or proven equivalent | `make mutants` |
 | shape error over 0.02 to 0.40 fs, 15 taps, poles 0.8, 1.1, 1.5 fs | 1.81e-3, 1.51e-3, 1.23e-3 | reported | `make coef` |
