@@ -232,12 +232,16 @@ synth-eq-%:
 	  EQ_TOP=$* EQ_PARAMS=$(EQ_SYN_SET) synth
 	bash syn/report.sh $(SYN_BUILD)/$*-$(EQ_SYN_SET) $(EQ_SYN_SET) $*
 
+PNR_WORK = $(SYN_BUILD)/pnr-$(UNIT)-$(UNIT_PARAMS)
+PNR_FLOW = env -u TMPDIR $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/unit.mk \
+  WORK_HOME=$(CURDIR)/$(PNR_WORK) FLOW_VARIANT=$(UNIT_PARAMS) SYN_UNIT=$(UNIT) SYN_PARAMS=$(UNIT_PARAMS)
+
+# the reset report runs on the final database, in the flow's own environment
 pnr:
 	@test -n "$${FLOW_HOME:-}" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	env -u TMPDIR $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/unit.mk \
-	  WORK_HOME=$(CURDIR)/$(SYN_BUILD)/pnr-$(UNIT)-$(UNIT_PARAMS) FLOW_VARIANT=$(UNIT_PARAMS) \
-	  SYN_UNIT=$(UNIT) SYN_PARAMS=$(UNIT_PARAMS)
-	$(PYTHON) syn/pnr_check.py $(SYN_BUILD)/pnr-$(UNIT)-$(UNIT_PARAMS)/logs/asap7/$(UNIT)/$(UNIT_PARAMS)
+	$(PNR_FLOW)
+	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/reset_timing.tcl RUN_LOG_NAME_STEM=6_reset run
+	$(PYTHON) syn/pnr_check.py $(PNR_WORK)/logs/asap7/$(UNIT)/$(UNIT_PARAMS)
 
 # gate level: the synthesized default build against the model's vectors, from unknown state
 GATE_BUILD := build/gate

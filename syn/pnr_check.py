@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 import json
+import math
+import re
 import sys
 from pathlib import Path
 
@@ -10,6 +12,36 @@ CHECKS = [
     ("finish__timing__setup__ws", lambda v: v >= 0, "worst setup slack over WC and BC (ps)"),
     ("finish__timing__hold__ws", lambda v: v >= 0, "worst hold slack over WC and BC (ps)"),
 ]
+
+# lines of the reset report, as "reset <corner> <check> <slack>"
+RESET_LOG = "6_reset.log"
+RESET_CHECKS = [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]
+
+
+def check_reset(logs):
+    path = logs / RESET_LOG
+    if not path.is_file():
+        print(f"pnr: reset slack: {path.name} is missing")
+        return 1
+    found = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"reset (\S+) (\S+) (\S+)", line.strip())
+        if match:
+            found[match.group(1), match.group(2)] = match.group(3)
+    status = 0
+    for corner, check in RESET_CHECKS:
+        meaning = f"worst {check} slack from i_rst_n at {corner} (ps)"
+        text = found.get((corner, check))
+        try:
+            value = float(text)
+        except (TypeError, ValueError):
+            print(f"pnr: {meaning}: {text or 'not reported'} FAILED")
+            status = 1
+            continue
+        good = math.isfinite(value) and value >= 0
+        print(f"pnr: {meaning}: {value} {'ok' if good else 'FAILED'}")
+        status |= 0 if good else 1
+    return status
 
 
 def main():
@@ -34,6 +66,7 @@ def main():
         good = test(value)
         print(f"pnr: {meaning}: {value} {'ok' if good else 'FAILED'}")
         status |= 0 if good else 1
+    status |= check_reset(logs)
     return status
 
 
