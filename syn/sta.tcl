@@ -36,6 +36,14 @@ foreach unit $::env(TIC_UNITS) {
 }
 puts [format "%-12s %10s" outputs [worst_slack -to [all_outputs]]]
 
+# The reset is timed as synthesized, through abc's fanout buffers and without
+# wires, so these are estimates and make pnr gives the sign-off figures.
+# OpenSTA accepts set_ideal_network but ignores it.
+set reset [get_ports i_rst_n]
+puts "\nworst setup slack from i_rst_n (ps)"
+puts [format "%-12s %10s" registers [worst_slack -from $reset -to [all_registers -data_pins]]]
+puts [format "%-12s %10s" outputs [worst_slack -from $reset -to [all_outputs]]]
+
 foreach unit $::env(TIC_UNITS) {
   set pins [endpoints_of [lindex [split $unit :] 1]]
   if {[llength $pins] == 0} {
@@ -46,3 +54,5 @@ foreach unit $::env(TIC_UNITS) {
 }
 puts "\ncritical path to an output"
 report_checks -to [all_outputs] -path_delay max -group_path_count 1 -fields {fanout} -digits 1
+puts "\ncritical path from i_rst_n"
+report_checks -from $reset -path_delay max -group_path_count 1 -fields {fanout} -digits 1
