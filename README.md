@@ -129,7 +129,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | the tests not limited to a CI build, at the nine sets of the sweep, release 1.1 (not run on this release) | 56 of 56 at each set | all pass | `make sweep` |
 | RTL line and branch coverage, three CI builds | 99.1% and 98.4% (with the equalizer's, 99.2% and 98.3% of rtl/) | 90% | `make coverage` |
 | cover points of the test plan | 59 of 59 hit | all | `make coverage` |
-| synthesized default build in Icarus from unknown state, netlist of release 1.1 (not run on this release's) | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles, in 72 minutes | both checks pass | `make gates` |
+| synthesized default build in Icarus from unknown state | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles, in 85 minutes beside other runs | both checks pass | `make gates` |
 | planted faults (deliberate test bugs on copies) | 50 killed, 1 proven equivalent, 2 waived of 53 (three rows left the table with their lines in the rewritten estimator) | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
 ### Use case 2 on the RTL
@@ -206,9 +206,14 @@ WC corner, with an ideal clock at 3.0 ns. The units and the four estimator
 modules inside `tic_stats` are kept by name, so each cell count is the
 module's own, without the modules below it. A RAM macro counts as one cell.
 The slack of a unit is the worst over the register and macro inputs inside
-it, so the `tic_stats` figure includes its estimator modules. The default
-build of this release was synthesized (`make synth-set-8-12-15`), and the
-last column gives release 1.1 for comparison. The largest build was not
+it, so the `tic_stats` figure includes its estimator modules. The reset
+`i_rst_n` is timed like every other input, with the input delays of
+`syn/constraint.sdc` and no timing exception. In the synthesized netlist its
+paths run through the fanout buffers that ABC places in each unit, without
+wires, so the two `i_rst_n` rows are estimates, and `make pnr` gives the
+reset's figures of a laid-out unit. The default build of this release was
+synthesized (`make synth-set-8-12-15`), and the last column gives release
+1.1 for comparison. The largest build was not
 synthesized again; at release 1.1 it had 739,577 cells with every slack
 positive.
 
@@ -216,19 +221,21 @@ positive.
 |---|---|---|---|
 | `tic_ingest` | 36,689 | +1,410.3 ps | 36,689 |
 | `tic_diff` | 82,357 | +1,492.3 ps | 82,357 |
-| `tic_stats` | 76,131 | +1,059.7 ps | 75,989 |
-| `tic_est_ctrl` (in `tic_stats`) | 67,121 | +1,059.7 ps | 67,178 |
-| `tic_est_fft` (in `tic_stats`) | 45,983 | +1,250.2 ps | 22,077 |
+| `tic_stats` | 76,131 | +1,110.8 ps | 75,989 |
+| `tic_est_ctrl` (in `tic_stats`) | 67,121 | +1,110.8 ps | 67,178 |
+| `tic_est_fft` (in `tic_stats`) | 45,866 | +1,179.3 ps | 22,077 |
 | `tic_est_xspec` (in `tic_stats`) | 118,347 | +1,398.4 ps | 154,253 |
 | `tic_est_weight` (in `tic_stats`) | 15,037 | +1,785.1 ps | 4,046 |
 | `tic_qual` | 18,086 | +1,494.1 ps | 18,086 |
 | `tic_qual_sub` (in `tic_qual`) | 14,193 | | 13,564 |
-| `tic_loop` | 49,297 | +1,012.8 ps | 49,326 |
-| `tic_coef` | 8,469 | +1,767.2 ps | 8,469 |
-| `tic_regs` | 8,292 | +1,163.1 ps | 8,292 |
+| `tic_loop` | 49,291 | +1,139.5 ps | 49,326 |
+| `tic_coef` | 8,469 | +1,707.1 ps | 8,469 |
+| `tic_regs` | 8,124 | +1,094.1 ps | 8,292 |
 | `tic_top` | 21 | | 21 |
-| whole block | 540,023 | | 540,347 |
-| inputs to outputs | | +311.5 ps | |
+| whole block | 539,732 | | 540,347 |
+| inputs to outputs | | +259.8 ps | |
+| `i_rst_n` to registers and macros | | +1,491.5 ps | |
+| `i_rst_n` to outputs | | +874.3 ps | |
 
 The default build has six `fakeram7_64x256`: one in `tic_est_fft` (capture
 and FFT working memory), three in `tic_est_xspec` (the two spectrum buffers
@@ -236,10 +243,10 @@ and the weights) and two for `P` in `tic_est_weight`. Every slack is
 positive. `tic_est_xspec` keeps 6,698 flip-flops, most of them in the
 pipelines of its pair lanes, which with their multipliers now dominate it.
 The transform doubled in size for its second butterfly and `tic_est_weight`
-nearly quadrupled for its four dividers. The worst paths of `tic_coef` and
-`tic_regs` start at the APB inputs, and their register-to-register slack is
-+2,480.6 and +2,132.0 ps. Yosys took about 2 hours 15 minutes on the default
-build beside other runs (48 minutes alone at release 1.1).
+nearly quadrupled for its four dividers. The worst path of `tic_coef` starts
+at `i_rst_n` and that of `tic_regs` at the APB inputs, and their
+register-to-register slack is +2,480.6 and +2,043.8 ps. Yosys took 51
+minutes on the default build beside other runs.
 
 ## Known issues
 
