@@ -411,8 +411,9 @@ minutes on the default build beside other runs.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
-- `.ci/run` took 58 minutes on a clean clone, against an aim of about half
-  an hour. The planted faults take about 30 minutes of it, because every
+- `.ci/run` took 82 minutes on a clean clone with an empty HOME, beside two
+  layout runs, against an aim of about half an hour (58 minutes alone at the
+  previous release). The planted faults take about 30 minutes of it, because every
   equalizer row builds the whole equalizer, and the equalizer's basis bench
   about 14 minutes, most of it in compiling the largest build.
 - The uncut swap proof has finished in 2 to 6 minutes in six runs (5 min
