@@ -124,7 +124,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 500, 480, 440 | 900 | `make -C dv/unit/est_xspec test` |
 | cycles: weight forming, NUM_CH 4, 8, 16 | 1,368, 1,292, 1,188 | `T_form` of the specification, exactly | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 200, 448, 1,136 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
-| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 11 min 18 s beside the CI tests and coverage, the others at most 2 min 4 s | all pass | `make formal` |
+| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 10 min 20 s beside the CI tests and coverage, the others at most 2 min 12 s | all pass | `make formal` |
 | the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 5 min 50 s | all pass | `make formal-full` |
 | the tests not limited to a CI build, at the nine sets of the sweep, release 1.1 (not run on this release) | 56 of 56 at each set | all pass | `make sweep` |
 | RTL line and branch coverage, three CI builds | 99.1% and 98.4% (with the equalizer's, 99.2% and 98.3% of rtl/) | 90% | `make coverage` |
@@ -491,7 +491,7 @@ estimator's design and its study) and `doc/eq_verification.rst`.
 | solve against its reference, the independent model and a double LDL^T | 42 of 42 at each of seeds 1 to 40 | all pass | `make -C dv/eq/unit/solve test` |
 | solve run, (NUM_CH, EQ_SHAPES) (4, 2), (8, 3), (16, 3) | 950, 2,780, 6,184 cycles | one shortest epoch, 16,384 | `make -C dv/eq/unit/solve test` |
 | coefficient bank: swaps, commits, tags | 33 of 33 | all pass | `make -C dv/eq/unit/coef test` |
-| proofs of latency, the atomic swap, the commit rules and the register file | eq_latency, eq_swap, eq_swap_coef and eq_regs pass, unbounded, 1 min 1 s, 6 min 59 s, 8 min 15 s and 43 s beside the CI tests | all pass | `make formal` |
+| proofs of latency, the atomic swap, the commit rules and the register file | eq_latency, eq_swap, eq_swap_coef and eq_regs pass, unbounded, 51 s, 6 min 43 s, 8 min 20 s and 1 min 49 s beside the CI tests | all pass | `make formal` |
 | RTL line and branch coverage, three CI builds and the coefficient bank and solve benches | 99.2% and 97.9% | 90% | `make coverage` |
 | cover points of the test plan | 53 of 53 hit | all | `make coverage` |
 | planted faults (deliberate test bugs on copies) | 14 killed, 1 proven equivalent of 15 | all killed or proven equivalent | `make mutants` |
