@@ -300,8 +300,10 @@ Results
 
 ``make -C dv/eq run`` with the default seed (1) and three shards gives the
 results below. The worst errors are those of ``double_model``, whose bound is
-1 LSB, and of ``solve_model_double``, in units of ``2^-30``. The same tests
-also pass with run seeds 2 to 11 at every build.
+1 LSB, and of ``solve_model_double``, in units of ``2^-30``. The tests other
+than ``reset_held_write``, ``reset_held_setup`` and ``reset_held_read`` also
+passed with run seeds 2 to 11 at every build, and those three were run with
+seed 1 only.
 
 .. list-table::
    :header-rows: 1
@@ -312,17 +314,17 @@ also pass with run seeds 2 to 11 at every build.
      - Worst error against the double model
      - Worst solve model error
    * - default
-     - 30
+     - 33
      - 0
      - 0.506 LSB
      - 229
    * - small
-     - 30
+     - 33
      - 0
      - 0.506 LSB
      - 21
    * - large
-     - 30
+     - 33
      - 0
      - 0.506 LSB
      - 292
