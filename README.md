@@ -367,25 +367,38 @@ minutes on the default build beside other runs.
   and `cold_offset_range_on_mode`. `est_full_step_w20` was run again after
   its cycle limit was raised, alone at each build. Every other perf test
   passed. `est_near_shared_tones`, added since, fails at every build.
-- Layout (`make pnr UNIT=<unit>`, default build, WC and BC) of release 1.1:
-  `tic_qual` (with the 13-bit statistics delay) routes 35,004 nets with 0 DRC
-  errors, +798.2 ps setup and +21.4 ps hold slack. The estimator's units of
-  this release (`tic_est_fft`, `tic_est_xspec`, `tic_est_weight`,
-  `tic_est_ctrl`) have not been laid out. Synthesized alone at 3.0 ns (the
-  synthesis step of `make pnr UNIT=tic_est_fft`) the new `tic_est_fft` has 45,575 cells and +1,091.4 ps of setup slack at NUM_CH 8
-  and 46,360 cells and +1,209.7 ps at NUM_CH 16, with one `fakeram7_64x256`.
-  The transform of release 1.1 missed hold by 3.9 ps at the BC corner on a
-  path to the write data of its macro, and no hold margin for the macro
-  inputs has been set in the flow configuration. `tic_stats` has never been routed whole: its release 1.0
-  netlist reached 19.7 GB in the detailed router with three threads, beyond
-  the machine's 23 GB, so its spectral path is laid out unit by unit, and
-  `tic_est_xspec`, `tic_est_ctrl` and the rest of `tic_stats` have not been
-  laid out. `tic_loop` (`make pnr UNIT=tic_loop`, default build) passes
-  placement, clock tree and global routing with no setup or hold violation
-  after repair, but its detailed routing had 8,046 violations after its
-  first pass and 6,036 at 60% of its second, after about two and a half
-  hours, and was stopped there. An earlier run had 6,348 violations after
-  51 minutes.
+- Layout (`make pnr UNIT=<unit>`, default build, WC and BC). The reset is
+  timed in every step with the SDC's input delays, and `make pnr` also
+  reports the worst slack of the paths from `i_rst_n` on the routed
+  database with its extracted parasitics. The units laid out on this RTL
+  route with 0 DRC errors and no negative slack:
+
+  | Unit | Nets | Setup / hold | From `i_rst_n`, WC setup / hold | BC setup / hold |
+  |---|---|---|---|---|
+  | `tic_coef` | 9,535 | +837.9 / +32.0 ps | +1,404.0 / +58.5 ps | +1,767.5 / +74.7 ps |
+  | `tic_regs` | 12,423 | +25.4 / +45.1 ps | +741.5 / +111.5 ps | +983.7 / +110.3 ps |
+  | `tic_qual` | 35,005 | +819.7 / +22.0 ps | +1,670.0 / +85.6 ps | +1,905.2 / +75.9 ps |
+
+  `tic_ingest` was laid out again too. Its first run was stopped by the
+  machine's memory limit in detailed routing, beside other layouts, and its
+  second had not finished detailed routing when this release was written,
+  so it has no figures here.
+  The worst setup path of `tic_regs` runs from `i_paddr` to `o_pslverr`
+  within the 1,200 ps that the SDC leaves inside the block. The other units
+  have no layout with the reset timed. `tic_diff` (at 4, 12, 7) routed clean
+  at release 1.0 with the reset untimed. The transform `tic_est_fft` of
+  release 1.1 missed hold by 3.9 ps at BC on a path to the write data of its
+  macro, and no hold margin for the macro inputs is set in the flow
+  configuration. `tic_est_xspec`, `tic_est_ctrl`, `tic_est_weight` and the
+  rest of `tic_stats` have never been laid out, because `tic_stats` whole
+  reached 19.7 GB in the detailed router at release 1.0. `tic_loop` passes
+  placement, clock tree and global routing, but at the previous release its
+  detailed routing still had 6,036 violations at 60% of its second pass
+  after about two and a half hours and was stopped there. Synthesized alone at 3.0 ns (the synthesis step of
+  `make pnr UNIT=tic_est_fft`) `tic_est_fft` has 45,575 cells and
+  +1,091.4 ps of setup slack at NUM_CH 8 and 46,360 cells and +1,209.7 ps
+  at NUM_CH 16, with one `fakeram7_64x256`. The largest build (16, 14, 23)
+  was not synthesized again on this RTL.
 - Noise that covers a multiple of fs/NUM_CH bounds any unbiased estimate of
   the offset line there at -69.2, -63.2 and -57.2 dBFS for bands fs/16,
   fs/64 and fs/256 wide after 2^24 samples, and the 7-tap differentiator
