@@ -378,11 +378,8 @@ minutes on the default build beside other runs.
   | `tic_coef` | 9,535 | +837.9 / +32.0 ps | +1,404.0 / +58.5 ps | +1,767.5 / +74.7 ps |
   | `tic_regs` | 12,423 | +25.4 / +45.1 ps | +741.5 / +111.5 ps | +983.7 / +110.3 ps |
   | `tic_qual` | 35,005 | +819.7 / +22.0 ps | +1,670.0 / +85.6 ps | +1,905.2 / +75.9 ps |
+  | `tic_ingest` | 38,707 | +847.2 / +34.5 ps | +1,734.4 / +92.4 ps | +1,946.8 / +74.6 ps |
 
-  `tic_ingest` was laid out again too. Its first run was stopped by the
-  machine's memory limit in detailed routing, beside other layouts, and its
-  second had not finished detailed routing when this release was written,
-  so it has no figures here.
   The worst setup path of `tic_regs` runs from `i_paddr` to `o_pslverr`
   within the 1,200 ps that the SDC leaves inside the block. The other units
   have no layout with the reset timed. `tic_diff` (at 4, 12, 7) routed clean
