@@ -386,8 +386,13 @@ minutes on the default build beside other runs.
   at release 1.0 with the reset untimed. The transform `tic_est_fft` of
   release 1.1 missed hold by 3.9 ps at BC on a path to the write data of its
   macro, and no hold margin for the macro inputs is set in the flow
-  configuration. `tic_est_xspec`, `tic_est_ctrl`, `tic_est_weight` and the
-  rest of `tic_stats` have never been laid out, because `tic_stats` whole
+  configuration. The first layout of `tic_est_ctrl` (`make pnr
+  UNIT=tic_est_ctrl`) stops in the hold repair of the clock-tree step
+  (RSZ-0060, the buffer limit, after 13,103 hold buffers) with -97.5 ps
+  left on the paths from `i_s` into the capture data register, against the
+  SDC's minimum input delay of 120 ps. It was not run again.
+  `tic_est_xspec`, `tic_est_weight` and the rest of `tic_stats` have never
+  been laid out, because `tic_stats` whole
   reached 19.7 GB in the detailed router at release 1.0. `tic_loop` passes
   placement, clock tree and global routing, but at the previous release its
   detailed routing still had 6,036 violations at 60% of its second pass
