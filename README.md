@@ -379,11 +379,12 @@ minutes on the default build beside other runs.
   | `tic_regs` | 12,423 | +25.4 / +45.1 ps | +741.5 / +111.5 ps | +983.7 / +110.3 ps |
   | `tic_qual` | 35,005 | +819.7 / +22.0 ps | +1,670.0 / +85.6 ps | +1,905.2 / +75.9 ps |
   | `tic_ingest` | 38,707 | +847.2 / +34.5 ps | +1,734.4 / +92.4 ps | +1,946.8 / +74.6 ps |
+  | `tic_diff` at (4, 12, 7) | 65,463 | +593.9 / +18.7 ps | +1,664.4 / +129.1 ps | +1,921.1 / +87.1 ps |
 
   The worst setup path of `tic_regs` runs from `i_paddr` to `o_pslverr`
-  within the 1,200 ps that the SDC leaves inside the block. The other units
-  have no layout with the reset timed. `tic_diff` (at 4, 12, 7) routed clean
-  at release 1.0 with the reset untimed. The transform `tic_est_fft` of
+  within the 1,200 ps that the SDC leaves inside the block. `tic_diff` is laid
+  out only at (4, 12, 7) (`make pnr UNIT=tic_diff UNIT_PARAMS=4-12-7`). The
+  other units have no layout with the reset timed. The transform `tic_est_fft` of
   release 1.1 missed hold by 3.9 ps at BC on a path to the write data of its
   macro, and no hold margin for the macro inputs is set in the flow
   configuration. The first layout of `tic_est_ctrl` (`make pnr
