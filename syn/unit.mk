@@ -32,6 +32,12 @@ ifeq ($(SYN_UNIT),tic_regs)
 endif
 export PLACE_DENSITY = 0.6
 
+# at 45% the detailed placement of global-route repair finds no site for four
+# of the buffers it inserts in tic_est_weight
+ifeq ($(SYN_UNIT),tic_est_weight)
+  export CORE_UTILIZATION = 30
+endif
+
 # the window table of tic_est_fft (512 x 15 bits) is a constant, but the flow
 # counts it as a memory and stops above 4,096 bits
 ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft),)

@@ -380,6 +380,7 @@ minutes on the default build beside other runs.
   | `tic_qual` | 35,005 | +819.7 / +22.0 ps | +1,670.0 / +85.6 ps | +1,905.2 / +75.9 ps |
   | `tic_ingest` | 38,707 | +847.2 / +34.5 ps | +1,734.4 / +92.4 ps | +1,946.8 / +74.6 ps |
   | `tic_diff` at (4, 12, 7) | 65,463 | +593.9 / +18.7 ps | +1,664.4 / +129.1 ps | +1,921.1 / +87.1 ps |
+  | `tic_est_weight` | 14,602 | +1,223.3 / +28.6 ps | +1,907.5 / +33.9 ps | +2,003.2 / +60.9 ps |
 
   The worst setup path of `tic_regs` runs from `i_paddr` to `o_pslverr`
   within the 1,200 ps that the SDC leaves inside the block. `tic_diff` is laid
@@ -392,8 +393,10 @@ minutes on the default build beside other runs.
   (RSZ-0060, the buffer limit, after 13,103 hold buffers) with -97.5 ps
   left on the paths from `i_s` into the capture data register, against the
   SDC's minimum input delay of 120 ps. It was not run again.
-  `tic_est_xspec`, `tic_est_weight` and the rest of `tic_stats` have never
-  been laid out, because `tic_stats` whole
+  `tic_est_weight` is laid out at 30% core utilization (`syn/unit.mk`),
+  because at 45% the detailed placement of global-route repair found no site
+  for four of its buffers (DPL-0036). `tic_est_xspec` and the rest of
+  `tic_stats` have never been laid out, because `tic_stats` whole
   reached 19.7 GB in the detailed router at release 1.0. `tic_loop` passes
   placement, clock tree and global routing, but at the previous release its
   detailed routing still had 6,036 violations at 60% of its second pass
