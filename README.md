@@ -380,15 +380,15 @@ minutes on the default build beside other runs.
   | `tic_qual` | 35,005 | +819.7 / +22.0 ps | +1,670.0 / +85.6 ps | +1,905.2 / +75.9 ps |
   | `tic_ingest` | 38,707 | +847.2 / +34.5 ps | +1,734.4 / +92.4 ps | +1,946.8 / +74.6 ps |
   | `tic_diff` at (4, 12, 7) | 65,463 | +593.9 / +18.7 ps | +1,664.4 / +129.1 ps | +1,921.1 / +87.1 ps |
+  | `tic_est_fft` | 46,167 | +969.0 / +23.9 ps | +1,949.6 / +114.8 ps | +2,068.1 / +83.9 ps |
   | `tic_est_weight` | 14,602 | +1,223.3 / +28.6 ps | +1,907.5 / +33.9 ps | +2,003.2 / +60.9 ps |
 
   The worst setup path of `tic_regs` runs from `i_paddr` to `o_pslverr`
   within the 1,200 ps that the SDC leaves inside the block. `tic_diff` is laid
   out only at (4, 12, 7) (`make pnr UNIT=tic_diff UNIT_PARAMS=4-12-7`). The
-  other units have no layout with the reset timed. The transform `tic_est_fft` of
-  release 1.1 missed hold by 3.9 ps at BC on a path to the write data of its
-  macro, and no hold margin for the macro inputs is set in the flow
-  configuration. The first layout of `tic_est_ctrl` (`make pnr
+  other units have no layout with the reset timed. The transform `tic_est_fft`, which
+  missed hold by 3.9 ps at BC on a path to the write data of its macro at the
+  previous release, meets hold in this run with the same flow configuration. The first layout of `tic_est_ctrl` (`make pnr
   UNIT=tic_est_ctrl`) stops in the hold repair of the clock-tree step
   (RSZ-0060, the buffer limit, after 13,103 hold buffers) with -97.5 ps
   left on the paths from `i_s` into the capture data register, against the
