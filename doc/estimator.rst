@@ -34,15 +34,39 @@ Timeline
 
 The estimator counts word slots from the first window after reset, every slot
 whether or not it holds a valid word, in a 10-bit slot counter
-(``EST_PERIOD_LOG2``) that wraps every 1,024 slots. A capture can start only
-where the counter is 512 (``EST_CAPTURE_COUNT``), so there is at most one block
-every 1,024 word slots, and every engine keeps up with that rate. Windows are
-multiples of 1,024 word slots long and start where the count since reset is a
-multiple of 1,024, so a capture never straddles a window start, and it lies in
-one qualifier block. The offset of 512 puts every completion 576 slots after a
-multiple of 1,024, after the verdict of a window that ended there. With
-captures at 0 every completion would fall 64 slots after a window start,
-before its verdict, and every block would be dropped at the shortest windows.
+(``EST_PERIOD_LOG2``) that wraps every 1,024 slots. Each period of 1,024 slots
+has one capture slot ``o`` in 512 to 760 (Capture offset), and a capture can
+start only where the counter equals the ``o`` of its period, so there is at
+most one block every 1,024 word slots less 248, and every engine keeps up with
+that rate. Windows are multiples of 1,024 word slots long and start where the
+count since reset is a multiple of 1,024, so a capture never straddles a
+window start, and it lies in one qualifier block. Every completion falls 576
+to 824 slots after a multiple of 1,024, after the verdict of a window that
+ended there. With captures at 0 every completion would fall 64 slots after a
+window start, before its verdict, and every block would be dropped at the
+shortest windows.
+
+Capture offset
+~~~~~~~~~~~~~~
+
+A 16-bit Galois LFSR ``lf`` is 1 after reset. In every slot in which the slot
+counter wraps from 1,023 to 0 it takes eight steps of
+``lf = (lf >> 1) ^ (lf[0] ? 0xB400 : 0)``. The capture slot of the period is
+
+.. code-block:: text
+
+   a  = 512 + 8 lf[4:0]
+   a0 = a - (a mod 16 M)                    start of the qualifier block of a
+   o  = min(a, a0 + 16 M - 32)
+
+so a capture of 32 words starts on a sub-block boundary and never crosses a
+qualifier block (``16 M`` word slots). The offset turns the image of a tone's
+mirror against the tone's own phase from block to block (Beat), which an
+offset fixed at 512 cannot do for a tone near an odd multiple of
+``fs / (2 M)``. Consecutive captures lie 776 to 1,272 slots apart: the
+transform of a block ends at most 755 slots after its capture start, before
+the next capture, and a pass ends at least 273 slots before the next pass
+starts.
 
 The work on block ``j`` is placed in slots counted from its capture start.
 ``M`` is ``NUM_CH``.
@@ -79,8 +103,9 @@ starts runs for ``T_pass`` slots. It counts as running in slots 1,024 to
 counts its block as held in ``P``. Outside the pause for the weights no capture is skipped and no block is
 dropped because the transform or the pass is busy.
 
-A capture starts at every slot where the counter is 512, except while weights
-are being formed or wait to be formed (Weights). Every capture is counted
+A capture starts at every slot where the counter equals the capture slot
+``o`` of its period, except while weights are being formed or wait to be
+formed (Weights). Every capture is counted
 as used or dropped at its completion. The block is dropped, and counted in
 EST_DROP, when any of these holds:
 
@@ -540,11 +565,119 @@ Forming starts in the slot after the epoch end when no pass runs, or in slot
 ``1,024 + T_pass`` of the block whose pass runs at the epoch end. Captures are
 paused from the epoch end until ``T_form`` slots after the forming start, and
 the first capture can start in the first slot at or after that whose counter
-is 512.
+equals the capture slot ``o`` of its period.
 
 .. code-block:: text
 
-   T_form = 6 + B + (256 / M - 2) (1 + 17 M / 4)      1,368, 1,292 and 1,188 slots at M = 4, 8 and 16
+   T_form = 6 + B + (256 / M - 2) (1 + 17 M / 4) + 48      1,416, 1,340 and 1,236 slots at M = 4, 8 and 16
+
+The last 48 slots of forming find the beat line (Beat).
+
+Beat
+----
+
+A tone at ``f0 = (2p + 1) fs / (2 M) + d`` with ``d`` within about one bin
+has images of two modes under one main lobe, and the image that mode
+``m = 2p + 1`` makes of the tone's negative-frequency component lies ``2d``
+below the tone, in bins of zero weight, where no pair observes it. The beat
+measures that image from the tone's own bin: the block holds
+``Y(b) = A D(b - f1) + H conj(A) D(b - f1 + e)``, where ``A`` is the tone's
+complex amplitude at the capture start, ``f1`` its frequency in bins, ``H``
+the image relative to the tone and ``D`` the window's kernel. The capture
+offset turns the phase of ``A`` from block to block, so ``|Y(b)|^2`` swings
+with ``Y(b)^2`` by an amount set by ``H``. The beat adds one observation of
+``H`` to the sums of its mode before the solve. It applies at every ``M``.
+
+Tables
+~~~~~~
+
+With the window table ``win`` of Window,
+
+.. code-block:: text
+
+   R(x)    = sum_n win[n] cos(2 pi x (n - 256) / 512)                 n = 0 .. 511, x in bins
+   THR[i]  = round(2^16 R(1 + (i + 1/2) / 64)^2 / R(1 - (i + 1/2) / 64)^2)      i = 0 .. 31
+   RN[i]   = round(2^15 R(i / 64) / R(0))                                i = 0 .. 32
+   RI[i]   = round(2^11 R(0) / R(i / 64))                                i = 0 .. 160
+
+are generated constant tables, computed in double precision. ``R`` is the
+kernel with its linear phase removed: ``D(x) = exp(-j pi x) R(x)`` but for
+the unpaired sample ``win[0]``, which is 2 of 32,767 and is left out.
+
+Line
+~~~~
+
+At weight forming, after the rows of weights are written:
+
+.. code-block:: text
+
+   b      = the f in 4 .. 252, unmasked, with the largest P[f], the lower f on a tie
+   line   when f = b - 3 .. b + 3 are all unmasked and
+            P[b] > P[b - 1],  P[b] >= P[b + 1],  P[b] >= 64 P[b - 3],  P[b] >= 64 P[b + 3]
+   sg, lo, hi = +1, P[b - 1], P[b + 1]   when P[b + 1] >= P[b - 1]
+                -1, P[b + 1], P[b - 1]   otherwise
+   rho    = min(65535, floor(2^16 lo / hi)),  65535 when hi = 0
+   x      = sg * (number of i in 0 .. 31 with rho < THR[i])         fraction in 1/64 bin
+   fq     = 64 b + x                                                 f1 in 1/64 bin
+   m      = floor((2 fq + 32 L) / (64 L))                            nearest multiple of L to 2 f1
+   e      = 2 fq - 64 L m                                            in 1/64 bin
+   taken  when line, m is odd and |e| <= 128
+   k, mi  = m, 0         when 2 m < M
+            M - m, 1     otherwise
+   F      = rnd(RN[|x|] RI[|e - x|], 10)                             R(x) / R(x + e') in 2^-16
+
+The compares and the quotient are exact. ``P`` of a masked bin is not kept,
+which is why the line needs the seven bins around ``b`` unmasked. The beat
+context is ``(valid, b, k, mi, fq, F)``, with ``valid`` set when the line is
+taken and clear otherwise, and it is in force with the new weights, for every
+block captured after the forming. It is not valid after reset. Its phase
+factor ``exp(j pi (2 b - m L))`` is 1, because ``m L`` is even, so the factor
+``conj(D(b - f1)) / D(b - f1 + e)`` that turns ``z`` below into ``H`` is the
+real ``R(x) / R(e - x)`` in units of the tables, with ``e`` and ``x`` in
+bins. Noise forms no line, since no bin of it stands 18 dB above its
+neighbours three bins away.
+
+Products
+~~~~~~~~
+
+When the context in force is valid, the pass of every block takes
+``Y = Y(b)``, the value that the split stage defines at bin ``b``, and forms
+
+.. code-block:: text
+
+   pre = Yre^2 - Yim^2        pim = 2 Yre Yim        q = Yre^2 + Yim^2
+   tre = (pre q) >>> 16       tim = (pim q) >>> 16
+
+``q`` is below ``2^30``, ``pre`` and ``pim`` below ``2^30`` in magnitude, and
+``tre`` and ``tim`` below ``2^44`` in magnitude. They are held with the
+block's other sums and its exponent ``E`` until its completion. When the
+context is not valid, the block has no beat values.
+
+Sums
+~~~~
+
+The beat keeps five 64-bit signed sums ``BPre``, ``BPim``, ``BQ``, ``BTre``,
+``BTim`` and a 16-bit count ``BN``, at window level and at epoch level, under
+the rules of ``U``: taken only from used blocks, folded at an eligible verdict
+and cleared at every verdict, cleared with the epoch sums, and cleared at a
+restart. All are kept at one reference exponent ``Er``. ``Er`` is not set
+after reset, at a restart and at a verdict that ends an epoch. A used block
+with beat values that completes while ``Er`` is not set sets ``Er = E``.
+Then, with ``dE = E - Er``, when ``|dE| <= 3``:
+
+.. code-block:: text
+
+   BPre_win = sat64(BPre_win + sh(pre, -2 dE))      BPim, BQ alike with pim, q
+   BTre_win = sat64(BTre_win + sh(tre, -4 dE))      BTim alike with tim
+   BN_win   = min(65535, BN_win + 1)
+
+and a block with ``|dE| > 3`` adds nothing. The fold into the epoch sums uses
+``sat64`` and ``BN = min(65535, BN + BN_win)``. A saturation of a beat sum sets
+STICKY.EST_SAT. Blocks whose exponent differs are scaled rather than left
+out, because the exponent follows the tone's phase through the larger of
+``|Yre|`` and ``|Yim|``, and leaving them out would select blocks by the very
+phase the beat measures.
+
 
 Solve and update
 ----------------
@@ -561,6 +694,50 @@ the weighted fit of ``C / |Y|^2`` by ``a_k + j 2 pi (nu / 512) b_k`` are
 with complex ``a``, ``beta``, ``U`` and ``V``. ``a_k`` is the mode-``k``
 DFT of the channels' gain residuals, ``(1/M) sum_c g_c exp(-j 2 pi k c / M)``,
 and ``b_k`` that of their skew residuals in sample periods.
+
+Beat row
+~~~~~~~~
+
+Before it normalises any mode, the run takes the beat context that was in
+force for the epoch's blocks and the epoch's beat sums. The row is formed
+when the context is valid, ``BN >= 2``, ``BQ > 0`` and ``S0 > 0`` of mode
+``k``:
+
+.. code-block:: text
+
+   s    = max(lo(BQ) - 29, 0)
+   q'   = sh(BQ, s)                          below 2^30
+   p'   = sh(BP, s)                          each part
+   t    = sh(BT, 2 s - 16)                   each part
+   et   = max(lo(|tre| OR |tim| OR 1) - 30, 0)
+   tm   = sh(t, et)                          each part, 32 bits signed
+   cov  = BN tm 2^et - p' q'                 each part, exact
+   den  = q' q'
+   ec   = lo(max(|covre|, |covim|, 1)) - 23
+   cm   = sh(cov, ec)                        each part, 25 bits signed
+   Z    = sat32(rnd(cm rec(norm(den)), lo(den) - ec))      z in 2^-24
+   H    = sat32(rnd(Z F, 16))                each part, H in 2^-24
+   H, nu = conj(H), fq     when mi = 1
+           H, -fq          otherwise         nu in 1/64 bin
+   w    = S0 of mode k
+   ew   = max(lo(w) - 30, 0)
+   wm   = sh(w, ew)                          below 2^31
+   hv   = sat32(rnd(nu H, 6))                each part
+   dS0  = w
+   dS1  = sh(wm nu, 6 - ew)
+   dS2  = sh(wm nu^2, 12 - ew)
+   dU   = sh(wm H, 24 - ew)                  each part
+   dV   = sh(wm hv, 24 - ew)                 each part
+
+and each of the seven sums of mode ``k`` is taken as ``sat64(X + dX)`` by the
+rest of the run, the normalisation, the hold test and the mode estimate
+included. The sums of the other modes and the stored epoch sums do not
+change. ``z = cov / den`` is
+``(BN sum p q - sum p sum q) / (sum q)^2``, the covariance of ``Y(b)^2`` and
+``|Y(b)|^2`` over the square of the mean power, which is
+``H D(b - f1 + e) / conj(D(b - f1))``, so ``H = z F``. The row is the pair that
+the image would make at ``nu`` with the weight ``S0`` of its mode. When the
+row is not formed the run is the per-mode solve below unchanged.
 
 Normalisation and hold
 ~~~~~~~~~~~~~~~~~~~~~~

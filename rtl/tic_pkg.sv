@@ -255,9 +255,16 @@ package tic_pkg;
   // bins within this circular distance of a multiple of 512 / NUM_CH carry no pairs
   localparam int EST_MASK = 2;
 
-  // one block every EST_PERIOD word slots, capture at EST_CAPTURE_COUNT of the slot counter
+  // one block every EST_PERIOD word slots, captured at slot 512 + 8 lf[4:0] of the period
+  // counter, moved back so that it stays in one qualifier block, lf a 16-bit Galois LFSR
   localparam int EST_PERIOD_LOG2 = 10;
   localparam int EST_CAPTURE_COUNT = 512;
+  localparam int EST_LFSR_W = 16;
+  localparam logic [EST_LFSR_W-1:0] EST_LFSR_TAPS = 16'hB400;
+  localparam logic [EST_LFSR_W-1:0] EST_LFSR_SEED = 16'h0001;
+  localparam int EST_LFSR_STEPS = 8;
+  localparam int EST_OFFSET_BITS = 5;
+  localparam int EST_OFFSET_STEP = 8;
 
   // a block completes this many word slots after its capture start
   localparam int EST_COMPLETE_SLOTS = 2112;
@@ -293,20 +300,63 @@ package tic_pkg;
   // epoch sums and solve results of the spectral estimator
   localparam int EST_SUM_W = 64;
   localparam int EST_SUMS = 7;
-  localparam int EST_SEL_W = 3;
+  localparam int EST_SEL_W = 4;
   localparam int EST_HOLD_W = 6;
   localparam int EST_GE_W = 37;
   localparam int EST_TE_W = 35;
 
+  // the seven sums of a mode, then the beat sums and count, which take no mode
   typedef enum logic [EST_SEL_W-1:0] {
-    SUM_URE = 3'd0,
-    SUM_UIM = 3'd1,
-    SUM_VRE = 3'd2,
-    SUM_VIM = 3'd3,
-    SUM_S0  = 3'd4,
-    SUM_S1  = 3'd5,
-    SUM_S2  = 3'd6
+    SUM_URE  = 4'd0,
+    SUM_UIM  = 4'd1,
+    SUM_VRE  = 4'd2,
+    SUM_VIM  = 4'd3,
+    SUM_S0   = 4'd4,
+    SUM_S1   = 4'd5,
+    SUM_S2   = 4'd6,
+    SUM_BPRE = 4'd7,
+    SUM_BPIM = 4'd8,
+    SUM_BQ   = 4'd9,
+    SUM_BTRE = 4'd10,
+    SUM_BTIM = 4'd11,
+    SUM_BN   = 4'd12
   } est_sum_e;
+
+  // beat: line found in the last EST_BEAT_FORM cycles of weight forming
+  localparam int EST_BEAT_FORM = 48;
+  localparam int EST_BEAT_BINS = 2;
+  localparam int EST_BEAT_FRAC = 6;
+  localparam int EST_BEAT_LO = 4;
+  localparam int EST_BEAT_HI = 252;
+  localparam int EST_BEAT_RISE_LOG2 = 6;
+  localparam int EST_BEAT_EXP_MAX = 3;
+  localparam int EST_BEAT_N_W = 16;
+  localparam int EST_BEAT_FQ_W = 14;
+  localparam int EST_BEAT_F_W = 20;
+  localparam int EST_BEAT_MODE_W = 4;
+  localparam int EST_BEAT_P_W = 31;
+  localparam int EST_BEAT_Q_W = 30;
+  localparam int EST_BEAT_T_W = 45;
+
+  // beat context, in force with the weights of the same forming
+  typedef struct packed {
+    logic                       valid;
+    logic [EST_BIN_IDX_W-1:0]   bin;
+    logic [EST_BEAT_MODE_W-1:0] mode;
+    logic                       mirror;
+    logic [EST_BEAT_FQ_W-1:0]   freq;
+    logic [EST_BEAT_F_W-1:0]    factor;
+  } est_beat_ctx_t;
+
+  // beat values of one block, tic_est_xspec to tic_est_ctrl
+  typedef struct packed {
+    logic                              valid;
+    logic signed [EST_BEAT_T_W-1:0]    t_im;
+    logic signed [EST_BEAT_T_W-1:0]    t_re;
+    logic        [EST_BEAT_Q_W-1:0]    q;
+    logic signed [EST_BEAT_P_W-1:0]    p_im;
+    logic signed [EST_BEAT_P_W-1:0]    p_re;
+  } est_beat_blk_t;
 
   // settings of the epoch update in the loop engine
   typedef struct packed {

@@ -16,6 +16,11 @@ TW_W = 17
 TW_N = 256
 CS_W = 16
 CS_N = 16
+BEAT_W = 16
+BEAT_FRAC = 64
+THR_N = 32
+RN_N = 33
+RI_N = 161
 
 
 def round_away(value):
@@ -46,6 +51,24 @@ def cos_sin():
     return cw, sw
 
 
+def kernel(win, x):
+    # the window's kernel at x bins, linear phase removed, win[0] left out of the imaginary part
+    return sum(w * math.cos(2 * math.pi * x * (n - NB // 2) / NB) for n, w in enumerate(win))
+
+
+def beat(win):
+    r0 = kernel(win, 0.0)
+    thr = []
+    for i in range(THR_N):
+        x = (i + 0.5) / BEAT_FRAC
+        thr.append(round_away(2**16 * (kernel(win, 1 + x) / kernel(win, 1 - x)) ** 2))
+    rn = [round_away(2**15 * kernel(win, i / BEAT_FRAC) / r0) for i in range(RN_N)]
+    ri = [round_away(2**11 * r0 / kernel(win, i / BEAT_FRAC)) for i in range(RI_N)]
+    for table in (thr, rn, ri):
+        assert all(0 < v < 2**BEAT_W for v in table)
+    return thr, rn, ri
+
+
 def check_ranges(win, wre, wim, cw, sw):
     assert all(0 <= v < 2**WIN_W for v in win)
     for table, width in ((wre, TW_W), (wim, TW_W), (cw, CS_W), (sw, CS_W)):
@@ -73,6 +96,7 @@ def render_pkg():
     wre, wim = twiddle()
     cw, sw = cos_sin()
     check_ranges(win, wre, wim, cw, sw)
+    thr, rn, ri = beat(win)
     parts = [
         f"// {BANNER}",
         "package tic_est_tables_pkg;",
@@ -80,6 +104,7 @@ def render_pkg():
         f"  localparam int EST_WIN_W = {WIN_W};",
         f"  localparam int EST_TW_W = {TW_W};",
         f"  localparam int EST_CS_W = {CS_W};",
+        f"  localparam int EST_BEAT_TAB_W = {BEAT_W};",
         "",
         render_array("EST_WIN", win, WIN_W, "EST_WIN_W", False, "periodic four-term blackman-harris window, 32767 full scale"),
         "",
@@ -90,6 +115,13 @@ def render_pkg():
         render_array("EST_CW", cw, CS_W, "EST_CS_W", True, "2^14 cos(2 pi i / 16)"),
         "",
         render_array("EST_SW", sw, CS_W, "EST_CS_W", True, "2^14 sin(2 pi i / 16)"),
+        "",
+        render_array("EST_BEAT_THR", thr, BEAT_W, "EST_BEAT_TAB_W", False,
+                     "beat fraction thresholds, 2^16 (R(1 + (i + 1/2) / 64) / R(1 - (i + 1/2) / 64))^2"),
+        "",
+        render_array("EST_BEAT_RN", rn, BEAT_W, "EST_BEAT_TAB_W", False, "beat factor numerator, 2^15 R(i / 64) / R(0)"),
+        "",
+        render_array("EST_BEAT_RI", ri, BEAT_W, "EST_BEAT_TAB_W", False, "beat factor denominator, 2^11 R(0) / R(i / 64)"),
         "",
         "endpackage",
         "",
