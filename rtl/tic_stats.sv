@@ -51,7 +51,8 @@ module tic_stats
     output logic      [EST_EPOCH_W-1:0]               o_est_epoch,
     output logic      [ EST_USED_W-1:0]               o_est_used,
     output logic      [ EST_DROP_W-1:0]               o_est_drop,
-    output logic                                      o_est_sat
+    output logic                                      o_est_sat,
+    output est_beat_ctx_t                             o_beat
 );
 
   localparam int CH_W = $clog2(NUM_CH);
@@ -621,6 +622,8 @@ module tic_stats
   logic                                                            r_we;
   logic          [ EST_ROW_IDX_W-1:0]                              r_row;
   logic          [        NUM_CH-1:0][        15:0]                r_data;
+  est_beat_ctx_t                                                   beat_ctx;
+  est_beat_blk_t                                                   xspec_beat;
 
   tic_est_ctrl #(
       .NUM_CH(NUM_CH)
@@ -653,6 +656,7 @@ module tic_stats
       .i_xspec_done       (xspec_done),
       .i_xspec_sum        (xspec_sum_wide),
       .i_xspec_exp        (xspec_exp),
+      .i_xspec_beat       (xspec_beat),
       .o_p_add            (p_add),
       .o_form             (form),
       .i_forming          (forming),
@@ -698,6 +702,7 @@ module tic_stats
       .i_r_we     (r_we),
       .i_r_row    (r_row),
       .i_r_data   (r_data),
+      .i_beat     (beat_ctx),
       .o_busy     (xspec_busy),
       .o_q_valid  (q_valid),
       .o_q_row    (q_row),
@@ -707,7 +712,8 @@ module tic_stats
       .o_q_exp    (q_exp),
       .o_done     (xspec_done),
       .o_sum      (xspec_sum),
-      .o_exp      (xspec_exp)
+      .o_exp      (xspec_exp),
+      .o_beat     (xspec_beat)
   );
 
   // block sums in the order of the epoch sums, each sign-extended
@@ -740,8 +746,11 @@ module tic_stats
       .o_forming   (forming),
       .o_r_we      (r_we),
       .o_r_row     (r_row),
-      .o_r_data    (r_data)
+      .o_r_data    (r_data),
+      .o_beat      (beat_ctx)
   );
+
+  assign o_beat = beat_ctx;
 
 `ifndef SYNTHESIS
   localparam int BLK_VERDICT_MAX = 48;

@@ -139,6 +139,7 @@ module tic_top
   logic          [      MODE_W-1:0]                   sum_mode;
   est_sum_e                                           sum_sel;
   logic          [   EST_SUM_W-1:0]                   sum_data;
+  est_beat_ctx_t                                      beat_ctx;
 
   tic_coef #(
       .NUM_CH(NUM_CH)
@@ -302,7 +303,8 @@ module tic_top
       .o_est_epoch        (est_epoch),
       .o_est_used         (est_used),
       .o_est_drop         (est_drop),
-      .o_est_sat          (est_sat)
+      .o_est_sat          (est_sat),
+      .o_beat             (beat_ctx)
   );
 
   // the step schedule starts cold again at an override and while the mode is not tracking
@@ -348,6 +350,7 @@ module tic_top
       .o_sum_mode     (sum_mode),
       .o_sum_sel      (sum_sel),
       .i_sum_data     (sum_data),
+      .i_beat         (beat_ctx),
       .o_converged    (converged),
       .o_clamp_hit    (clamp_hit),
       .o_cold         (cold),
