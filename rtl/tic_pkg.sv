@@ -350,12 +350,12 @@ package tic_pkg;
 
   // beat values of one block, tic_est_xspec to tic_est_ctrl
   typedef struct packed {
-    logic                              valid;
-    logic signed [EST_BEAT_T_W-1:0]    t_im;
-    logic signed [EST_BEAT_T_W-1:0]    t_re;
-    logic        [EST_BEAT_Q_W-1:0]    q;
-    logic signed [EST_BEAT_P_W-1:0]    p_im;
-    logic signed [EST_BEAT_P_W-1:0]    p_re;
+    logic                           valid;
+    logic signed [EST_BEAT_T_W-1:0] t_im;
+    logic signed [EST_BEAT_T_W-1:0] t_re;
+    logic [EST_BEAT_Q_W-1:0]        q;
+    logic signed [EST_BEAT_P_W-1:0] p_im;
+    logic signed [EST_BEAT_P_W-1:0] p_re;
   } est_beat_blk_t;
 
   // settings of the epoch update in the loop engine
