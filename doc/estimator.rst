@@ -1907,6 +1907,11 @@ while ``o_busy`` is low.
      - 1, 7, ``M`` x 16
      - write weight row ``i_r_row``, element ``j`` at bits ``16 j`` upwards;
        only while no pass runs
+   * - ``i_beat``
+     - in
+     - 48
+     - the beat context in force (``est_beat_ctx_t``), taken at ``i_start``.
+       Only ``valid`` and ``bin`` are used
    * - ``o_busy``
      - out
      - 1
@@ -1934,6 +1939,13 @@ while ``o_busy`` is low.
      - out
      - 5
      - ``E`` of the block of the pass
+   * - ``o_beat``
+     - out
+     - 183
+     - ``pre``, ``pim``, ``q``, ``tre`` and ``tim`` of the block at bin
+       ``i_beat.bin`` (``est_beat_blk_t``), with ``valid`` as taken from
+       ``i_beat``. The values are 0 when ``valid`` is clear. Held from
+       ``o_done`` until the next ``i_start``
 
 The rows of a pass do not interleave in the ``q`` stream, and the first ``q``
 of a row follows the last ``q`` of the row before by at least 3 cycles, which

@@ -20,6 +20,7 @@ module tic_est_xspec
     input  logic                                       i_r_we,
     input  logic          [   ROW_W-1:0]               i_r_row,
     input  logic          [  NUM_CH-1:0][WEIGHT_W-1:0] i_r_data,
+    input  est_beat_ctx_t                              i_beat,
     output logic                                       o_busy,
     output logic                                       o_q_valid,
     output logic          [   ROW_W-1:0]               o_q_row,
@@ -29,7 +30,8 @@ module tic_est_xspec
     output logic          [   EXP_W-1:0]               o_q_exp,
     output logic                                       o_done,
     output est_blk_sums_t [NUM_CH/2-1:0]               o_sum,
-    output logic          [   EXP_W-1:0]               o_exp
+    output logic          [   EXP_W-1:0]               o_exp,
+    output est_beat_blk_t                              o_beat
 );
 
   localparam int MODES = NUM_CH / 2;
@@ -86,6 +88,19 @@ module tic_est_xspec
   assign rd_addr   = (state_r == ST_IDLE) ? ADDR_W'(FIRST_ROW) : ADDR_W'(row_r + 1'b1);
   assign rd_buf    = (state_r == ST_IDLE) ? i_rd_buf : pass_buf_r;
 
+  // The beat row is read in the first cycle of class L - c of the first row. The reversed
+  // row is loaded by then and the next row is read later, so no read data is lost.
+  logic              beat_slot_r;
+  logic              beat_valid_r;
+  logic [ADDR_W-1:0] beat_row_r;
+  logic              beat_read;
+  logic              spec_rd_en;
+  logic [ADDR_W-1:0] spec_rd_addr;
+
+  assign beat_read    = beat_slot_r && beat_valid_r;
+  assign spec_rd_en   = rd_en || beat_read;
+  assign spec_rd_addr = beat_read ? beat_row_r : rd_addr;
+
   // spectrum buffers, one row a word
   logic [SPEC_W-1:0] spec_rdata[2];
   logic [SPEC_W-1:0] row_rdata;
@@ -96,8 +111,8 @@ module tic_est_xspec
     logic [ADDR_W-1:0] addr;
 
     assign wr   = i_row_valid && i_wr_buf == 1'(buffer);
-    assign rd   = rd_en && rd_buf == 1'(buffer);
-    assign addr = wr ? ADDR_W'(i_row_idx) : rd_addr;
+    assign rd   = spec_rd_en && rd_buf == 1'(buffer);
+    assign addr = wr ? ADDR_W'(i_row_idx) : spec_rd_addr;
 
     tic_ram_sp #(
         .DEPTH(ROWS),
@@ -326,6 +341,123 @@ module tic_est_xspec
     );
   end
 
+  // beat bin b, entry j of row b mod L, or conjugated entry M - 1 - j of row L - (b mod L)
+  // when b mod L is above L/2
+  logic [OFFSET_W-1:0] beat_class;
+  logic [   POS_W-1:0] beat_pos;
+  logic                beat_upper;
+  logic [   POS_W-1:0] beat_entry_r;
+  logic                beat_conj_r;
+
+  assign beat_class = i_beat.bin[OFFSET_W-1:0];
+  assign beat_pos   = POS_W'(i_beat.bin >> OFFSET_W);
+  assign beat_upper = int'(beat_class) > LAST_ROW;
+
+  logic unused_beat;
+  assign unused_beat = ^{i_beat.mode, i_beat.mirror, i_beat.freq, i_beat.factor};
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_start) begin
+      beat_valid_r <= i_beat.valid;
+      beat_row_r   <= beat_upper ? ADDR_W'(SPACING - int'(beat_class)) : ADDR_W'(beat_class);
+      beat_entry_r <= beat_upper ? ~beat_pos : beat_pos;
+      beat_conj_r  <= beat_upper;
+    end
+  end
+
+  // Y(b) as stored, or zero without a valid context, which makes every beat value 0
+  logic      beat_take_r;
+  est_cplx_t beat_y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_slot_r <= 1'b0;
+      beat_take_r <= 1'b0;
+    end else begin
+      beat_slot_r <= load_reversed && row_r == ROW_W'(FIRST_ROW);
+      beat_take_r <= beat_slot_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take_r) begin
+      beat_y_r <= beat_valid_r ? row_rdata[beat_entry_r*BIN_W+:BIN_W] : '0;
+    end
+  end
+
+  // The beat products run freely on the held Y(b). They settle long before o_done and hold
+  // until the next pass takes its Y(b).
+  localparam int HALF_W = 16;
+  localparam int P_W = EST_BEAT_P_W;
+  localparam int T_W = EST_BEAT_T_W;
+  localparam int P_HI_W = P_W - HALF_W;
+  localparam int Q_HI_W = Q_W - HALF_W;
+  localparam int MID_W = 2 * HALF_W + 2;
+
+  function automatic logic [HALF_W-1:0] carry_of(input logic [HALF_W-1:0] a,
+                                                 input logic [HALF_W-1:0] b);
+    return HALF_W'((2 * HALF_W)'(a * b) >> HALF_W);
+  endfunction
+
+  logic signed [BIN_W-1:0] beat_sq_re_r;
+  logic signed [BIN_W-1:0] beat_sq_im_r;
+  logic signed [BIN_W-1:0] beat_cross_r;
+  logic signed [  P_W-1:0] beat_part_r  [2];
+  logic        [  Q_W-1:0] beat_q_r;
+
+  always_ff @(posedge i_clk) begin
+    beat_sq_re_r   <= beat_y_r.re * beat_y_r.re;
+    beat_sq_im_r   <= beat_y_r.im * beat_y_r.im;
+    beat_cross_r   <= beat_y_r.re * beat_y_r.im;
+    beat_part_r[0] <= P_W'(beat_sq_re_r - beat_sq_im_r);
+    beat_part_r[1] <= beat_conj_r ? -P_W'(beat_cross_r <<< 1) : P_W'(beat_cross_r <<< 1);
+    beat_q_r       <= Q_W'(beat_sq_re_r + beat_sq_im_r);
+  end
+
+  // (part q) >>> 16 from halves split at bit 16, upper halves signed, of which the product
+  // of the lower halves only gives its carry
+  logic signed [       P_HI_W-1:0] part_hi   [2];
+  logic        [       HALF_W-1:0] part_lo   [2];
+  logic signed [         Q_HI_W:0] q_hi;
+  logic signed [         HALF_W:0] q_lo;
+
+  logic signed [  P_HI_W+Q_HI_W:0] beat_hh_r [2];
+  logic signed [  P_HI_W+HALF_W:0] beat_hl_r [2];
+  logic        [HALF_W+Q_HI_W-1:0] beat_lh_r [2];
+  logic        [       HALF_W-1:0] beat_ll_r [2];
+  logic signed [        MID_W-1:0] beat_mid_r[2];
+  logic signed [          T_W-1:0] beat_t_r  [2];
+
+  assign q_hi = {1'b0, beat_q_r[Q_W-1:HALF_W]};
+  assign q_lo = {1'b0, beat_q_r[HALF_W-1:0]};
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      part_hi[p] = beat_part_r[p][P_W-1:HALF_W];
+      part_lo[p] = beat_part_r[p][HALF_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < 2; p++) begin
+      beat_hh_r[p]  <= part_hi[p] * q_hi;
+      beat_hl_r[p]  <= part_hi[p] * q_lo;
+      beat_lh_r[p]  <= part_lo[p] * beat_q_r[Q_W-1:HALF_W];
+      beat_ll_r[p]  <= carry_of(part_lo[p], beat_q_r[HALF_W-1:0]);
+      beat_mid_r[p] <= MID_W'(beat_hl_r[p]) + MID_W'(beat_lh_r[p]) + MID_W'(beat_ll_r[p]);
+      beat_t_r[p]   <= (T_W'(beat_hh_r[p]) <<< HALF_W) + T_W'(beat_mid_r[p]);
+    end
+  end
+
+  always_comb begin
+    o_beat.valid = beat_valid_r;
+    o_beat.p_re  = beat_part_r[0];
+    o_beat.p_im  = beat_part_r[1];
+    o_beat.q     = beat_q_r;
+    o_beat.t_re  = beat_t_r[0];
+    o_beat.t_im  = beat_t_r[1];
+  end
+
   assign o_busy    = state_r != ST_IDLE;
   assign o_done    = done_r;
   assign o_exp     = pass_exp_r;
@@ -389,6 +521,29 @@ module tic_est_xspec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> class_offset > OFFSET_W'(EST_MASK)
               && int'(class_offset) < SPACING - EST_MASK);
+
+  a_beat_bin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_IDLE && i_start && i_beat.valid
+    |-> int'(i_beat.bin) >= EST_BEAT_LO && int'(i_beat.bin) <= EST_BEAT_HI);
+
+  a_beat_read_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_slot_r |-> state_r == ST_RUN && mirror_r && pos_r == '0 && !rd_en);
+
+  // |Y(b)| below 19,779 keeps q in 30 bits, and the split products must give the whole ones
+  logic signed [63:0] beat_whole[2];
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      beat_whole[p] = (64'(beat_part_r[p]) * $signed(64'(beat_q_r))) >>> HALF_W;
+    end
+  end
+
+  a_beat_products :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done |-> 33'(beat_sq_re_r) + 33'(beat_sq_im_r) == 33'(beat_q_r)
+               && beat_t_r[0] == T_W'(beat_whole[0]) && beat_t_r[1] == T_W'(beat_whole[1]));
 
   a_pass_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
