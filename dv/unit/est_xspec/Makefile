@@ -2,7 +2,7 @@ UNIT := est_xspec
 
 # NUM_CH of the three builds
 SETS := 8 4 16
-CASES_PER_SET := 9
+CASES_PER_SET := 13
 JOBS := 2
 
 RTL := rtl/tic_pkg.sv rtl/tic_ram_sp.sv rtl/tic_est_xspec_lane.sv rtl/tic_est_xspec.sv

@@ -40,6 +40,36 @@ constexpr int kFieldW[kFields] = {40, 40, 48, 48, 40, 48, 56};
 constexpr const char* kFieldName[kFields] = {"ure", "uim", "vre", "vim", "s0", "s1", "s2"};
 constexpr int kSumsW = 320;
 
+// beat bins, and the fields of est_beat_ctx_t and est_beat_blk_t from the lsb up
+constexpr int kBeatLo = 4;
+constexpr int kBeatHi = 252;
+constexpr int kCtxBinLsb = 39;
+constexpr int kCtxValidLsb = 47;
+constexpr int kBeatFields = 5;
+constexpr int kBeatLsb[kBeatFields] = {0, 31, 62, 92, 137};
+constexpr int kBeatW[kBeatFields] = {31, 31, 30, 45, 45};
+constexpr bool kBeatSigned[kBeatFields] = {true, true, false, true, true};
+constexpr const char* kBeatName[kBeatFields] = {"pre", "pim", "q", "tre", "tim"};
+constexpr int kBeatValidLsb = 182;
+
+struct Beat {
+  bool valid;
+  int bin;
+  // mode, mirror, freq and factor, which the pass does not use
+  uint64_t rest;
+};
+
+uint64_t beat_word(const Beat& beat) {
+  return (static_cast<uint64_t>(beat.valid) << kCtxValidLsb) |
+         (static_cast<uint64_t>(beat.bin & 0xFF) << kCtxBinLsb) |
+         (beat.rest & ((1ull << kCtxBinLsb) - 1));
+}
+
+int64_t floor_shift(int64_t value, int shift) {
+  const int64_t unit = int64_t{1} << shift;
+  return value >= 0 ? value / unit : -((-value + unit - 1) / unit);
+}
+
 int64_t field_of(const sp::ModeSums& m, int field) {
   const int64_t v[kFields] = {m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2};
   return v[field];
@@ -91,6 +121,7 @@ class Bench : public UnitBench<Vtic_est_xspec> {
   void begin(const std::string& name) {
     open_case(name);
     writes_.clear();
+    beat_fixed_ = false;
     write_gap_ = 0;
     max_gap_ = 0;
     dut_->i_rst_n = 0;
@@ -146,6 +177,22 @@ class Bench : public UnitBench<Vtic_est_xspec> {
       s[n] = static_cast<int32_t>(std::clamp(x, -4096L, 4095L));
     }
     return sp::transform(s);
+  }
+
+  // beat context
+
+  Beat random_beat() {
+    Beat beat;
+    beat.valid = uniform(0, 3) != 0;
+    beat.bin = uniform(kBeatLo, kBeatHi);
+    beat.rest = (static_cast<uint64_t>(rng_()) << 32) | rng_();
+    return beat;
+  }
+
+  // the context of every following pass, until the next case
+  void set_beat(const Beat& beat) {
+    beat_ = beat;
+    beat_fixed_ = true;
   }
 
   // weights
@@ -215,6 +262,8 @@ class Bench : public UnitBench<Vtic_est_xspec> {
     if (dut_->o_busy) error("pass requested while busy");
     q_out_.clear();
     done_count_ = 0;
+    if (!beat_fixed_) beat_ = random_beat();
+    dut_->i_beat = beat_word(beat_);
     dut_->i_start = 1;
     dut_->i_rd_buf = buffer;
     const long start = cycle_;
@@ -241,16 +290,20 @@ class Bench : public UnitBench<Vtic_est_xspec> {
 
     check_sums(y, r);
     check_q(y);
+    check_beat(buffer, y);
     ++checks_;
     if (dut_->o_exp != static_cast<uint32_t>(y.exp)) {
       error("o_exp %u, expected %d", dut_->o_exp, y.exp);
     }
 
-    // sums hold until the next start, and o_done stays single
+    // sums and beat values hold until the next start while the context moves on, and
+    // o_done stays single
     if (!back_to_back) {
+      dut_->i_beat = beat_word(random_beat());
       const int hold = uniform(1, 40);
       for (int i = 0; i < hold; ++i) step();
       check_sums(y, r);
+      check_beat(buffer, y);
     }
     ++checks_;
     if (done_count_ != 1) error("o_done %d times in one pass", done_count_);
@@ -303,6 +356,7 @@ class Bench : public UnitBench<Vtic_est_xspec> {
     for (int j = 0; j < NUM_CH; ++j) put_bits(dut_->i_row, 32 * j, 32, w.word[j]);
     dut_->i_row_exp = w.exp;
     dut_->i_wr_buf = w.buffer;
+    for (int j = 0; j < NUM_CH; ++j) rows_[w.buffer][w.row][j] = w.word[j];
     write_gap_ = max_gap_ > 0 ? uniform(0, max_gap_) : 0;
   }
 
@@ -335,6 +389,74 @@ class Bench : public UnitBench<Vtic_est_xspec> {
                 static_cast<long>(exp));
         }
         lsb += kFieldW[f];
+      }
+    }
+  }
+
+  // Y(b) from the rows as written: a row entry is the value of its own bin, and a bin
+  // above 256 is the conjugate of its mirror
+  bool beat_reference(int buffer, int b, int64_t* re, int64_t* im) {
+    std::vector<int> have(512, 0);
+    std::vector<int64_t> bin_re(512, 0);
+    std::vector<int64_t> bin_im(512, 0);
+    for (int c = 0; c < kRows; ++c) {
+      for (int j = 0; j < NUM_CH; ++j) {
+        const int f = c + kSpacing * j;
+        const uint32_t word = rows_[buffer][c][j];
+        have[f] = 1;
+        bin_re[f] = static_cast<int16_t>(word & 0xFFFFu);
+        bin_im[f] = static_cast<int16_t>(word >> 16);
+      }
+    }
+    if (have[b]) {
+      *re = bin_re[b];
+      *im = bin_im[b];
+      return true;
+    }
+    if (have[512 - b]) {
+      *re = bin_re[512 - b];
+      *im = -bin_im[512 - b];
+      return true;
+    }
+    return false;
+  }
+
+  void check_beat(int buffer, const sp::Spectrum& y) {
+    const bool valid = get_bits(dut_->o_beat, kBeatValidLsb, 1) != 0;
+    ++checks_;
+    if (valid != beat_.valid) error("o_beat.valid %d, context %d", valid, beat_.valid);
+    int64_t want[kBeatFields] = {};
+    if (beat_.valid) {
+      const int b = beat_.bin;
+      int64_t re = 0;
+      int64_t im = 0;
+      ++checks_;
+      if (!beat_reference(buffer, b, &re, &im)) {
+        error("bin %d in no row", b);
+        return;
+      }
+      // the rows come from the spectrum, so the two must agree
+      if (re != y.re[b] || im != y.im[b]) {
+        error("bin %d from the rows (%ld, %ld), spectrum (%d, %d)", b, static_cast<long>(re),
+              static_cast<long>(im), y.re[b], y.im[b]);
+      }
+      const int64_t pre = re * re - im * im;
+      const int64_t pim = 2 * re * im;
+      const int64_t q = re * re + im * im;
+      want[0] = pre;
+      want[1] = pim;
+      want[2] = q;
+      want[3] = floor_shift(pre * q, 16);
+      want[4] = floor_shift(pim * q, 16);
+    }
+    for (int f = 0; f < kBeatFields; ++f) {
+      const uint64_t bits = get_bits(dut_->o_beat, kBeatLsb[f], kBeatW[f]);
+      const int64_t got =
+          kBeatSigned[f] ? sign_extend(bits, kBeatW[f]) : static_cast<int64_t>(bits);
+      ++checks_;
+      if (got != want[f]) {
+        error("beat bin %d%s %s %ld, expected %ld", beat_.bin, beat_.valid ? "" : " (not valid)",
+              kBeatName[f], static_cast<long>(got), static_cast<long>(want[f]));
       }
     }
   }
@@ -377,12 +499,15 @@ class Bench : public UnitBench<Vtic_est_xspec> {
     }
   }
 
+  uint32_t rows_[2][kRows][NUM_CH] = {};
   std::deque<RowWrite> writes_;
   std::vector<QOut> q_out_;
   int write_gap_ = 0;
   int max_gap_ = 0;
   int done_count_ = 0;
   long max_length_ = 0;
+  Beat beat_{};
+  bool beat_fixed_ = false;
 };
 
 using Case = std::function<bool(Bench&)>;
@@ -554,6 +679,91 @@ bool repeat_pass(Bench& tb) {
   return tb.end();
 }
 
+// o_beat at every bin 4 .. 252, masked ones and row L/2 included, each pass on a new spectrum
+bool beat_bins(Bench& tb) {
+  tb.begin("beat_bins");
+  uint16_t r[256];
+  tb.random_weights(r);
+  tb.write_weights(r);
+  int masked = 0;
+  for (int b = kBeatLo; b <= kBeatHi; ++b) {
+    tb.set_beat({true, b, static_cast<uint64_t>(tb.uniform(0, 1 << 30))});
+    const sp::Spectrum y = tb.random_spectrum(kYmax);
+    const int buffer = tb.uniform(0, 1);
+    tb.write_spectrum(buffer, y, true, 0);
+    tb.pass(buffer, y, r, false);
+    if (sp::masked(b, NUM_CH)) ++masked;
+  }
+  std::printf("  NUM_CH %d beat checked at %d bins, %d of them masked\n", NUM_CH,
+              kBeatHi - kBeatLo + 1, masked);
+  return tb.end();
+}
+
+// Y(b) at the corners of its range and at zero, every product at its extremes
+bool beat_extreme(Bench& tb) {
+  tb.begin("beat_extreme");
+  uint16_t r[256];
+  tb.random_weights(r);
+  tb.write_weights(r);
+  const int corner[][2] = {{kYmax, kYmax},  {kYmax, -kYmax}, {-kYmax, kYmax}, {-kYmax, -kYmax},
+                           {kYmax, 0},      {0, -kYmax},     {-kYmax, 1},     {1, kYmax},
+                           {0, 0},          {-1, 1},         {kYmax, -1},     {-kYmax, kYmax - 1}};
+  int i = 0;
+  for (const auto& value : corner) {
+    // a random bin, row 0, row L/2, the masked classes L - 1 and 1, and the top bin
+    const int kinds[] = {tb.uniform(kBeatLo, kBeatHi), kSpacing, kSpacing / 2,
+                         kSpacing - 1, kSpacing + 1, kBeatHi};
+    const int b = kinds[i % 6];
+    sp::Spectrum y = tb.random_spectrum(kYmax);
+    y.re[b] = value[0];
+    y.im[b] = value[1];
+    tb.set_beat({true, b, 0});
+    tb.write_spectrum(i & 1, y, true, 0);
+    tb.pass(i & 1, y, r, false);
+    ++i;
+  }
+  return tb.end();
+}
+
+// no valid context: every value 0, whatever the bin holds
+bool beat_invalid(Bench& tb) {
+  tb.begin("beat_invalid");
+  uint16_t r[256];
+  tb.random_weights(r);
+  tb.write_weights(r);
+  const int bins[] = {0, kBeatLo, kSpacing, kSpacing - 1, kBeatHi, 255, tb.uniform(0, 255)};
+  int i = 0;
+  for (int b : bins) {
+    const sp::Spectrum y = tb.extreme_spectrum();
+    tb.set_beat({false, b, (static_cast<uint64_t>(tb.rng()()) << 32) | tb.rng()()});
+    tb.write_spectrum(i & 1, y, true, 0);
+    tb.pass(i & 1, y, r, false);
+    ++i;
+  }
+  return tb.end();
+}
+
+// the context changes from pass to pass: valid and not, new bins on one buffer, passes
+// right after each other and with gaps
+bool beat_context(Bench& tb) {
+  tb.begin("beat_context");
+  uint16_t r[256];
+  tb.formed_weights(r);
+  tb.write_weights(r);
+  const sp::Spectrum y0 = tb.random_spectrum(kYmax);
+  const sp::Spectrum y1 = tb.signal_spectrum(tb.uniform(1, 1500), 2);
+  tb.write_spectrum(0, y0, true, 0);
+  tb.write_spectrum(1, y1, true, 0);
+  const bool valid[] = {true, false, true, true, false, false, true, false, true, true};
+  for (int i = 0; i < 10; ++i) {
+    tb.set_beat({valid[i], tb.uniform(kBeatLo, kBeatHi), static_cast<uint64_t>(tb.rng()())});
+    const int buffer = tb.uniform(0, 1);
+    tb.pass(buffer, buffer ? y1 : y0, r, i % 3 == 0);
+    if (i % 3 == 1) tb.run(tb.uniform(0, 5));
+  }
+  return tb.end();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -561,6 +771,8 @@ int main(int argc, char** argv) {
   Bench tb(static_cast<uint32_t>(seed_plusarg()));
   const std::vector<Case> cases = {random_spectrum, extreme_spectrum, weight_edges,
                                    formed_weights,  sparse_spectrum,  bin_order,
-                                   reset_weights,   back_to_back,     repeat_pass};
+                                   reset_weights,   back_to_back,     repeat_pass,
+                                   beat_bins,       beat_extreme,     beat_invalid,
+                                   beat_context};
   return run_cases(tb, cases);
 }
