@@ -571,7 +571,9 @@ equals the capture slot ``o`` of its period.
 
    T_form = 6 + B + (256 / M - 2) (1 + 17 M / 4) + 48      1,416, 1,340 and 1,236 slots at M = 4, 8 and 16
 
-The last 48 slots of forming find the beat line (Beat).
+The last 48 slots of forming find the beat line (Beat) from the peak that
+the total pass finds and the ``P`` around it that the weight pass reads, and
+they take 48 slots whatever the line.
 
 Beat
 ----
@@ -1970,12 +1972,18 @@ reset.
    * - ``o_forming``
      - out
      - 1
-     - high from the cycle after ``i_form`` until the last weight row is
-       written, ``T_form - 2`` cycles
+     - high from the cycle after ``i_form`` until the beat line is found,
+       ``T_form - 2`` cycles whatever the line
    * - ``o_r_we``, ``o_r_row``, ``o_r_data``
      - out
      - 1, 7, ``M`` x 16
      - weight row writes to ``tic_est_xspec``
+   * - ``o_beat``
+     - out
+     - 48 (``est_beat_ctx_t``)
+     - the beat context of Line, not valid after reset. It takes the context
+       of a forming in the cycle in which ``o_forming`` falls and holds it
+       until the next forming ends. Every field is zero when no line is taken
 
 ``i_form`` may only be high while no pass runs and ``o_forming`` is low, and no
 pass starts while ``o_forming`` is high. A row of ``P`` is read at the first
