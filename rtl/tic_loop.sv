@@ -23,6 +23,7 @@ module tic_loop
     input  logic          [      NUM_CH-1:0][ OFF_STATE_W-1:0] i_state_off,
     input  logic          [      NUM_CH-1:0][GAIN_STATE_W-1:0] i_state_gain,
     input  logic          [      NUM_CH-1:0][SKEW_STATE_W-1:0] i_state_skew,
+    input  est_beat_ctx_t                                      i_beat,
     output logic                                               o_sum_rd,
     output logic          [      MODE_W-1:0]                   o_sum_mode,
     output est_sum_e                                           o_sum_sel,
@@ -65,7 +66,7 @@ module tic_loop
   localparam int MEAN_SHIFT = 23;
 
   // an epoch run waits for the solve, whose length is fixed by NUM_CH
-  localparam int SOLVE_CYCLES = 1 + MODES * (65 + 4 * NUM_CH) + 3 * NUM_CH + 4;
+  localparam int SOLVE_CYCLES = 62 + MODES * (67 + 4 * NUM_CH) + 3 * NUM_CH + 4;
   localparam int RUN_CYCLES_MAX = LOOP_CYCLES_MAX + SOLVE_CYCLES;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -359,6 +360,7 @@ module tic_loop
       .i_rst_n    (i_rst_n),
       .i_start    (solve_start),
       .i_hold_log2(i_est_cfg.hold_log2),
+      .i_beat     (i_beat),
       .o_sum_rd   (o_sum_rd),
       .o_sum_mode (o_sum_mode),
       .o_sum_sel  (o_sum_sel),
