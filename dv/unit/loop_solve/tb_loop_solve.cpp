@@ -7,6 +7,7 @@
 #include <functional>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vtic_loop_solve.h"
@@ -43,13 +44,167 @@ constexpr double kGainIntoSkew = 0.05;
 
 // cycles from the start pulse to the done pulse, from the phase lengths of the engine
 long expected_cycles() {
-  const long mode = 9 + 1 + 10 + 33 + 9 + (4 * NUM_CH + 4);
-  return 1 + kModes * mode + NUM_CH + (2 * NUM_CH + 4);
+  const long beat = 61;
+  const long mode = 10 + 1 + 11 + 33 + 9 + (4 * NUM_CH + 4);
+  return 1 + beat + kModes * mode + NUM_CH + (2 * NUM_CH + 4);
 }
 
 int64_t* field(sp::ModeSums& m, int sel) {
   int64_t* f[kSums] = {&m.ure, &m.uim, &m.vre, &m.vim, &m.s0, &m.s1, &m.s2};
   return f[sel];
+}
+
+// beat row, written from the specification on 128 bits
+
+using i128 = __int128;
+using u128 = unsigned __int128;
+
+constexpr int kSelBpre = 7;
+constexpr int kSelBtim = 11;
+constexpr int kSelBn = 12;
+constexpr int kSelS0 = 4;
+constexpr int kSelS1 = 5;
+constexpr int kSelS2 = 6;
+
+// context at i_beat and the epoch's beat sums
+struct Beat {
+  bool valid = false;
+  int bin = 0;
+  int mode = 1;
+  bool mirror = false;
+  int freq = 0;
+  int factor = 0;
+  int64_t bpre = 0;
+  int64_t bpim = 0;
+  int64_t bq = 0;
+  int64_t btre = 0;
+  int64_t btim = 0;
+  uint16_t bn = 0;
+};
+
+// valid, bin, mode, mirror, freq and factor from the top bit down
+uint64_t beat_port(const Beat& b) {
+  return (uint64_t{b.valid} << 47) | (static_cast<uint64_t>(b.bin & 0xff) << 39) |
+         (static_cast<uint64_t>(b.mode & 0xf) << 35) | (uint64_t{b.mirror} << 34) |
+         (static_cast<uint64_t>(b.freq & 0x3fff) << 20) | static_cast<uint64_t>(b.factor & 0xfffff);
+}
+
+// BN is read as a count in the low 16 bits
+uint64_t beat_sum(const Beat& b, int sel) {
+  const int64_t v[5] = {b.bpre, b.bpim, b.bq, b.btre, b.btim};
+  if (sel == kSelBn) return b.bn;
+  return static_cast<uint64_t>(v[sel - kSelBpre]);
+}
+
+[[noreturn]] void reference_fault(const char* what) {
+  std::printf("beat reference out of range: %s\n", what);
+  std::abort();
+}
+
+int lo128(u128 x) {
+  int p = -1;
+  for (; x != 0; x >>= 1) ++p;
+  return p;
+}
+
+u128 mag128(i128 x) { return x < 0 ? static_cast<u128>(-x) : static_cast<u128>(x); }
+
+i128 sh128(i128 x, int k) {
+  if (k >= 0) return k > 126 ? (x < 0 ? -1 : 0) : x >> k;
+  if (x != 0 && lo128(mag128(x)) - k > 125) reference_fault("left shift");
+  return x * (i128{1} << -k);
+}
+
+i128 rnd128(i128 x, int k) { return k > 0 ? sh128(x + (i128{1} << (k - 1)), k) : sh128(x, k); }
+
+i128 sat128(i128 x, int width, bool* hit) {
+  const i128 top = (i128{1} << (width - 1)) - 1;
+  if (x > top || x < -top - 1) {
+    if (hit) *hit = true;
+    return x > top ? top : -top - 1;
+  }
+  return x;
+}
+
+void within(i128 x, int width, const char* what) {
+  bool hit = false;
+  sat128(x, width, &hit);
+  if (hit) reference_fault(what);
+}
+
+struct Row {
+  bool on = false;
+  int s = 0;
+  int et = 0;
+  int ew = 0;
+  int nu = 0;
+  bool z_sat = false;
+  bool hv_sat = false;
+  i128 h[2] = {};
+  // the addends in the order of the seven sums
+  i128 d[kSums] = {};
+};
+
+Row beat_row(const Beat& b, int64_t s0) {
+  Row r;
+  if (!b.valid || b.bn < 2 || b.bq <= 0 || s0 <= 0) return r;
+  r.on = true;
+  r.s = std::max(lo128(static_cast<u128>(b.bq)) - 29, 0);
+  const i128 q = sh128(b.bq, r.s);
+  const i128 p[2] = {sh128(b.bpre, r.s), sh128(b.bpim, r.s)};
+  const i128 t[2] = {sh128(b.btre, 2 * r.s - 16), sh128(b.btim, 2 * r.s - 16)};
+  within(q, 31, "q'");
+  r.et = std::max(lo128(mag128(t[0]) | mag128(t[1]) | 1) - 30, 0);
+  i128 cov[2];
+  for (int i = 0; i < 2; ++i) {
+    const i128 tm = sh128(t[i], r.et);
+    within(tm, 32, "tm");
+    cov[i] = i128{b.bn} * tm * (i128{1} << r.et) - p[i] * q;
+  }
+  const i128 den = q * q;
+  const int ec = lo128(mag128(cov[0]) | mag128(cov[1]) | 1) - 23;
+  const i128 rec = ((i128{1} << 47) - 1) / sh128(den, lo128(static_cast<u128>(den)) - 23);
+  i128 h[2];
+  for (int i = 0; i < 2; ++i) {
+    const i128 cm = sh128(cov[i], ec);
+    within(cm, 25, "cm");
+    const i128 z = sat128(rnd128(cm * rec, lo128(static_cast<u128>(den)) - ec), 32, &r.z_sat);
+    h[i] = sat128(rnd128(z * b.factor, 16), 32, nullptr);
+  }
+  r.nu = b.mirror ? b.freq : -b.freq;
+  if (b.mirror) h[1] = -h[1];
+  const i128 w = s0;
+  r.ew = std::max(lo128(static_cast<u128>(w)) - 30, 0);
+  const i128 wm = sh128(w, r.ew);
+  i128 hv[2];
+  for (int i = 0; i < 2; ++i) hv[i] = sat128(rnd128(r.nu * h[i], 6), 32, &r.hv_sat);
+  r.d[0] = sh128(wm * h[0], 24 - r.ew);
+  r.d[1] = sh128(wm * h[1], 24 - r.ew);
+  r.d[2] = sh128(wm * hv[0], 24 - r.ew);
+  r.d[3] = sh128(wm * hv[1], 24 - r.ew);
+  r.d[kSelS0] = w;
+  r.d[kSelS1] = sh128(wm * r.nu, 6 - r.ew);
+  r.d[kSelS2] = sh128(wm * r.nu * r.nu, 12 - r.ew);
+  r.h[0] = h[0];
+  r.h[1] = h[1];
+  return r;
+}
+
+// the sums of the mode of the row as the solve takes them, with the saturated ones marked
+std::vector<sp::ModeSums> with_row(const std::vector<sp::ModeSums>& sums, const Beat& b,
+                                   const Row& r, unsigned* sat_hi = nullptr,
+                                   unsigned* sat_lo = nullptr) {
+  std::vector<sp::ModeSums> out = sums;
+  if (!r.on) return out;
+  sp::ModeSums& m = out[b.mode - 1];
+  for (int f = 0; f < kSums; ++f) {
+    int64_t* x = field(m, f);
+    const i128 sum = i128{*x} + r.d[f];
+    if (sum > INT64_MAX && sat_hi) *sat_hi |= 1u << f;
+    if (sum < INT64_MIN && sat_lo) *sat_lo |= 1u << f;
+    *x = static_cast<int64_t>(sat128(sum, 64, nullptr));
+  }
+  return out;
 }
 
 struct Result {
@@ -152,12 +307,14 @@ class Bench : public UnitBench<Vtic_loop_solve> {
     dut_->i_rst_n = 0;
     dut_->i_start = 0;
     dut_->i_hold_log2 = 0;
+    dut_->i_beat = 0;
     dut_->i_sum_data = 0;
     dut_->eval();
   }
 
   void begin(const std::string& name) {
     open_case(name);
+    beat_ = Beat{};
     reset();
   }
 
@@ -176,41 +333,83 @@ class Bench : public UnitBench<Vtic_loop_solve> {
     const bool rd = dut_->o_sum_rd;
     const int mode = dut_->o_sum_mode;
     const int sel = dut_->o_sum_sel;
+    const bool known = (sel < kSums && mode < kModes) || (sel >= kSelBpre && sel <= kSelBn);
     if (rd) {
       if (!dut_->o_busy) error("sum read while idle");
-      if (mode >= kModes || sel >= kSums) {
-        error("read of mode %d sum %d", mode, sel);
-      } else {
-        ++reads_[mode][sel];
-        reads_in_order_ &= mode >= last_mode_;
-        last_mode_ = mode;
-      }
+      if (!known) error("read of mode %d sum %d", mode, sel);
+      reads_.push_back({mode, sel});
     }
     dut_->i_clk = 1;
     dut_->eval();
     ++cycle_;
     // a cycle without a read gets noise, so that stale data is never mistaken for an answer
-    if (rd && mode < kModes && sel < kSums) {
-      dut_->i_sum_data = static_cast<uint64_t>(*field(sums_[mode], sel));
+    if (rd && known) {
+      dut_->i_sum_data = sel < kSums ? static_cast<uint64_t>(*field(sums_[mode], sel))
+                                     : beat_sum(beat_, sel);
     } else {
       dut_->i_sum_data = (static_cast<uint64_t>(rng_()) << 32) | rng_();
     }
   }
 
   std::vector<sp::ModeSums>& sums() { return sums_; }
+  Beat& beat() { return beat_; }
+
+  // the beat reads come first, each beat sum once and S0 of the row's mode, then every sum of
+  // every mode twice, mode by mode
+  void check_reads() {
+    std::size_t first = 0;
+    if (beat_.valid) {
+      int beat_reads[kSelBn + 1] = {};
+      int s0_reads = 0;
+      while (first < reads_.size() && (reads_[first].second >= kSelBpre ||
+                                       (reads_[first].second == kSelS0 && s0_reads == 0))) {
+        if (reads_[first].second == kSelS0) {
+          ++s0_reads;
+          check(reads_[first].first == beat_.mode - 1, "beat read S0 of mode %d, row of mode %d",
+                reads_[first].first + 1, beat_.mode);
+        } else {
+          ++beat_reads[reads_[first].second];
+        }
+        ++first;
+      }
+      check(s0_reads == 1, "S0 read %d times for the row", s0_reads);
+      for (int sel = kSelBpre; sel <= kSelBn; ++sel) {
+        check(beat_reads[sel] == 1, "beat sum %d read %d times", sel, beat_reads[sel]);
+      }
+    }
+    int count[kModes][kSums] = {};
+    int last_mode = 0;
+    bool ordered = true;
+    for (std::size_t i = first; i < reads_.size(); ++i) {
+      const int mode = reads_[i].first;
+      const int sel = reads_[i].second;
+      if (sel >= kSums || mode >= kModes) {
+        check(false, "read of mode %d sum %d among the mode reads", mode, sel);
+        continue;
+      }
+      ordered &= mode >= last_mode;
+      last_mode = mode;
+      ++count[mode][sel];
+    }
+    for (int k = 0; k < kModes; ++k) {
+      for (int sel = 0; sel < kSums; ++sel) {
+        check(count[k][sel] == 2, "mode %d sum %d read %d times", k, sel, count[k][sel]);
+      }
+    }
+    check(ordered, "modes read out of order");
+  }
 
   // a start pulse and the wait for done; false when done never came
   bool run(int hold) {
-    for (auto& m : reads_) {
-      for (auto& n : m) n = 0;
-    }
-    reads_in_order_ = true;
-    last_mode_ = 0;
+    reads_.clear();
     dut_->i_start = 1;
     dut_->i_hold_log2 = hold;
+    dut_->i_beat = beat_port(beat_);
     step();
+    // the context is taken at the start, so it is scrambled for the rest of the run
     dut_->i_start = 0;
     dut_->i_hold_log2 = rng_() % 64;
+    dut_->i_beat = (static_cast<uint64_t>(rng_()) << 32) | rng_();
     long cycles = 1;
     while (!dut_->o_done) {
       if (!dut_->o_busy) {
@@ -226,12 +425,7 @@ class Bench : public UnitBench<Vtic_loop_solve> {
     }
     check(cycles == expected_cycles(), "run took %ld cycles, expected %ld", cycles,
           expected_cycles());
-    for (int k = 0; k < kModes; ++k) {
-      for (int s = 0; s < kSums; ++s) {
-        check(reads_[k][s] == 2, "mode %d sum %d read %d times", k, s, reads_[k][s]);
-      }
-    }
-    check(reads_in_order_, "modes read out of order");
+    check_reads();
     return true;
   }
 
@@ -249,7 +443,8 @@ class Bench : public UnitBench<Vtic_loop_solve> {
   // runs the engine on the current sums and compares it with the model
   bool solve_and_compare(int hold, Result* out = nullptr) {
     if (!run(hold)) return false;
-    const Result want = model_solve(sums_, hold);
+    const Row row = beat_row(beat_, beat_.valid ? sums_[beat_.mode - 1].s0 : 0);
+    const Result want = model_solve(with_row(sums_, beat_, row), hold);
     const Result got = result();
     bool ok = check(got.held == want.held, "held %x, model %x", got.held, want.held);
     ok &= check(got.update == want.update, "update %d, model %d", got.update, want.update);
@@ -290,12 +485,17 @@ class Bench : public UnitBench<Vtic_loop_solve> {
                   " %" PRId64 " %" PRId64 "\n",
                   k + 1, m.ure, m.uim, m.vre, m.vim, m.s0, m.s1, m.s2);
     }
+    if (beat_.valid) {
+      std::printf("    beat mode %d mirror %d freq %d factor %d BN %u: %" PRId64 " %" PRId64
+                  " %" PRId64 " %" PRId64 " %" PRId64 "\n",
+                  beat_.mode, beat_.mirror, beat_.freq, beat_.factor, beat_.bn, beat_.bpre,
+                  beat_.bpim, beat_.bq, beat_.btre, beat_.btim);
+    }
   }
 
   std::vector<sp::ModeSums> sums_;
-  int reads_[kModes][kSums] = {};
-  bool reads_in_order_ = true;
-  int last_mode_ = 0;
+  Beat beat_;
+  std::vector<std::pair<int, int>> reads_;
 };
 
 using Case = std::function<bool(Bench&)>;
@@ -810,12 +1010,328 @@ bool protocol(Bench& tb) {
   return tb.end();
 }
 
+// beat contexts and sums
+
+int64_t random_u64(std::mt19937& rng) {
+  return static_cast<int64_t>((static_cast<uint64_t>(rng()) << 32) | rng());
+}
+
+// a positive value with its leading one at bit lead
+int64_t with_lead(std::mt19937& rng, int lead) {
+  const uint64_t top = uint64_t{1} << lead;
+  return static_cast<int64_t>(top | (static_cast<uint64_t>(random_u64(rng)) & (top - 1)));
+}
+
+Beat random_context(std::mt19937& rng) {
+  Beat b;
+  b.valid = true;
+  b.bin = 4 + static_cast<int>(rng() % 249);
+  b.mode = 1 + static_cast<int>(rng() % kModes);
+  b.mirror = rng() % 2;
+  b.freq = rng() % 8 == 0 ? 0 : static_cast<int>(rng() % 16384);
+  b.factor = rng() % 4 == 0 ? 65536 : static_cast<int>(rng() % (1 << 20));
+  return b;
+}
+
+// sums over 64 bits of every length and sign, BQ positive and BN at least 2
+void random_beat_sums(std::mt19937& rng, Beat& b) {
+  b.bpre = random_wide(rng);
+  b.bpim = random_wide(rng);
+  b.btre = random_wide(rng);
+  b.btim = random_wide(rng);
+  b.bq = with_lead(rng, rng() % 63);
+  b.bn = static_cast<uint16_t>(rng() % 4 == 0 ? 2 + rng() % 30 : 2 + rng() % 65534);
+}
+
+// the beat sums of blocks whose bin holds A + h conj(A), A at a random phase per block and at
+// an exponent E that moves by up to 3 from the first block's, scaled as the estimator scales them
+void block_beat_sums(std::mt19937& rng, Beat& b, std::complex<double> h, double amp, int blocks) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const double pi = std::acos(-1.0);
+  b.bpre = b.bpim = b.bq = b.btre = b.btim = 0;
+  b.bn = static_cast<uint16_t>(blocks);
+  auto add = [](int64_t& acc, i128 v) { acc = static_cast<int64_t>(sat128(acc + v, 64, nullptr)); };
+  for (int j = 0; j < blocks; ++j) {
+    const int de = static_cast<int>(rng() % 7) - 3;
+    const std::complex<double> a = std::polar(amp * std::ldexp(1.0, -de), 2 * pi * unit(rng));
+    const std::complex<double> y = a + h * std::conj(a);
+    const int64_t yre = std::clamp<int64_t>(std::llround(y.real()), -32768, 32767);
+    const int64_t yim = std::clamp<int64_t>(std::llround(y.imag()), -32768, 32767);
+    const int64_t pre = yre * yre - yim * yim;
+    const int64_t pim = 2 * yre * yim;
+    const int64_t q = yre * yre + yim * yim;
+    add(b.bpre, sh128(pre, -2 * de));
+    add(b.bpim, sh128(pim, -2 * de));
+    add(b.bq, sh128(q, -2 * de));
+    add(b.btre, sh128((i128{pre} * q) >> 16, -4 * de));
+    add(b.btim, sh128((i128{pim} * q) >> 16, -4 * de));
+  }
+}
+
+// what the runs of a case reached
+struct BeatCover {
+  int rows = 0;
+  int s_zero = 0;
+  int s_left = 0;
+  int s_even = 0;
+  int s_right = 0;
+  int et_zero = 0;
+  int et_pos = 0;
+  int mirror[2] = {};
+  int nu_neg = 0;
+  int nu_pos = 0;
+  int nu_zero = 0;
+  int z_sat = 0;
+  int hv_sat = 0;
+  int wide_addend = 0;
+  int w_top = 0;
+  int sat_hi[kSums] = {};
+  int sat_lo[kSums] = {};
+
+  void add(const Beat& b, const Row& r, unsigned hi, unsigned lo) {
+    if (!r.on) return;
+    ++rows;
+    ++(r.s == 0 ? s_zero : 2 * r.s < 16 ? s_left : 2 * r.s == 16 ? s_even : s_right);
+    ++(r.et == 0 ? et_zero : et_pos);
+    ++mirror[b.mirror];
+    ++(r.nu < 0 ? nu_neg : r.nu > 0 ? nu_pos : nu_zero);
+    z_sat += r.z_sat;
+    hv_sat += r.hv_sat;
+    w_top += r.ew == 32;
+    bool wide = false;
+    for (int f = 0; f < kSums; ++f) {
+      wide |= mag128(r.d[f]) >= (u128{1} << 64);
+      sat_hi[f] += hi >> f & 1;
+      sat_lo[f] += lo >> f & 1;
+    }
+    wide_addend += wide;
+  }
+
+  // S0 and S2 only grow, so they saturate at the top only
+  void require(Bench& tb) const {
+    const std::pair<const char*, int> need[] = {
+        {"s = 0", s_zero},      {"0 < 2 s < 16", s_left}, {"2 s = 16", s_even},
+        {"2 s > 16", s_right},  {"et = 0", et_zero},      {"et > 0", et_pos},
+        {"mirror 0", mirror[0]}, {"mirror 1", mirror[1]}, {"nu < 0", nu_neg},
+        {"nu > 0", nu_pos},     {"nu = 0", nu_zero},      {"Z saturated", z_sat},
+        {"hv saturated", hv_sat}};
+    for (const auto& n : need) tb.check(n.second > 0, "no row with %s", n.first);
+    tb.check(wide_addend > 0, "no addend beyond 64 bits");
+    tb.check(w_top > 0, "no row with w at 2^62 or above");
+    for (int f = 0; f < kSums; ++f) {
+      tb.check(sat_hi[f] > 0, "sum %d never saturated at the top", f);
+      if (f == kSelS0 || f == kSelS2) continue;
+      tb.check(sat_lo[f] > 0, "sum %d never saturated at the bottom", f);
+    }
+  }
+
+  void print(const char* name) const {
+    std::printf("  %s: %d rows, s 0/left/16/right %d/%d/%d/%d, et 0/pos %d/%d, Z sat %d, "
+                "hv sat %d, wide addends %d, w at 2^62 %d\n",
+                name, rows, s_zero, s_left, s_even, s_right, et_zero, et_pos, z_sat, hv_sat,
+                wide_addend, w_top);
+  }
+};
+
+// one run on the bench's context and sums, with what its row reached
+void run_beat(Bench& tb, BeatCover& cover, int hold) {
+  unsigned hi = 0;
+  unsigned lo = 0;
+  const Row row = beat_row(tb.beat(), tb.sums()[tb.beat().mode - 1].s0);
+  with_row(tb.sums(), tb.beat(), row, &hi, &lo);
+  cover.add(tb.beat(), row, hi, lo);
+  tb.solve_and_compare(hold);
+}
+
+// a context that would form a row, with one of the four conditions broken
+bool beat_off(Bench& tb) {
+  tb.begin("beat_off");
+  std::mt19937& rng = tb.rng();
+  int kinds[4] = {};
+  int would_differ = 0;
+  for (int run = 0; run < 96; ++run) {
+    for (auto& m : tb.sums()) m = random_solvable(rng);
+    Beat b = random_context(rng);
+    random_beat_sums(rng, b);
+    tb.beat() = b;
+    const Row on = beat_row(b, tb.sums()[b.mode - 1].s0);
+    tb.check(on.on, "the context before the break forms no row");
+    const Result plain = model_solve(tb.sums(), 20);
+    const Result with = model_solve(with_row(tb.sums(), b, on), 20);
+    bool differ = with.held != plain.held;
+    for (int c = 0; c < NUM_CH; ++c) {
+      differ |= with.ge[c] != plain.ge[c] || with.te[c] != plain.te[c];
+    }
+    would_differ += differ;
+
+    const int kind = run % 4;
+    ++kinds[kind];
+    switch (kind) {
+      case 0:
+        tb.beat().valid = false;
+        break;
+      case 1:
+        tb.beat().bn = static_cast<uint16_t>(rng() % 2);
+        break;
+      case 2:
+        tb.beat().bq = run % 8 == 2 ? 0 : (run % 16 == 6 ? INT64_MIN : -with_lead(rng, rng() % 63));
+        break;
+      default:
+        tb.sums()[b.mode - 1].s0 = run % 8 == 3 ? 0 : -with_lead(rng, rng() % 63);
+        break;
+    }
+    tb.check(!beat_row(tb.beat(), tb.sums()[b.mode - 1].s0).on, "a broken context forms a row");
+    Result got;
+    tb.solve_and_compare(20, &got);
+    const Result want = model_solve(tb.sums(), 20);
+    tb.check(got.held == want.held, "held %x without a row, %x wanted", got.held, want.held);
+    for (int c = 0; c < NUM_CH; ++c) {
+      tb.check(got.ge[c] == want.ge[c] && got.te[c] == want.te[c], "channel %d moved without a row",
+               c);
+    }
+  }
+  tb.check(would_differ > 48, "the row would have changed only %d of 96 runs", would_differ);
+  std::printf("  beat_off: %d, %d, %d and %d runs without valid, BN, BQ and S0; %d would have "
+              "changed with the row\n",
+              kinds[0], kinds[1], kinds[2], kinds[3], would_differ);
+  return tb.end();
+}
+
+// sums of every length and sign, the mode sums posed or not
+bool beat_random(Bench& tb) {
+  tb.begin("beat_random");
+  std::mt19937& rng = tb.rng();
+  BeatCover cover;
+  for (int run = 0; run < 300; ++run) {
+    for (auto& m : tb.sums()) {
+      if (run % 3 == 0) {
+        for (int f = 0; f < kSums; ++f) *field(m, f) = random_wide(rng);
+      } else {
+        m = random_solvable(rng);
+      }
+    }
+    Beat b = random_context(rng);
+    random_beat_sums(rng, b);
+    tb.beat() = b;
+    run_beat(tb, cover, run % 2 ? kHoldMax : 4 + rng() % 30);
+  }
+  tb.check(cover.rows > 200, "only %d rows", cover.rows);
+  cover.print("beat_random");
+  return tb.end();
+}
+
+// blocks whose bin holds a known image h, which the row finds as H = h 2^24 when F is 2^16
+bool beat_blocks(Bench& tb) {
+  tb.begin("beat_blocks");
+  std::mt19937& rng = tb.rng();
+  std::uniform_real_distribution<double> unit(-1.0, 1.0);
+  double worst = 0;
+  for (int run = 0; run < 40; ++run) {
+    for (auto& m : tb.sums()) m = random_solvable(rng);
+    Beat b = random_context(rng);
+    b.factor = 65536;
+    const std::complex<double> h(0.02 * unit(rng), 0.02 * unit(rng));
+    block_beat_sums(rng, b, h, 1000 + 2000 * std::fabs(unit(rng)), 64 + rng() % 400);
+    tb.beat() = b;
+    const Row row = beat_row(b, tb.sums()[b.mode - 1].s0);
+    const std::complex<double> want = b.mirror ? std::conj(h) : h;
+    const std::complex<double> got(std::ldexp(static_cast<double>(row.h[0]), -24),
+                                   std::ldexp(static_cast<double>(row.h[1]), -24));
+    const double err = std::abs(got - want) / (std::abs(h) + 0.001);
+    worst = std::max(worst, err);
+    tb.check(row.on && err < 0.25, "H %.5f%+.5fj against the image %.5f%+.5fj", got.real(),
+             got.imag(), want.real(), want.imag());
+    tb.solve_and_compare(20);
+  }
+  std::printf("  beat_blocks: worst error of H %.3f of the image\n", worst);
+  return tb.end();
+}
+
+// the corners of the row, one kind per run
+bool beat_edges(Bench& tb) {
+  tb.begin("beat_edges");
+  std::mt19937& rng = tb.rng();
+  BeatCover cover;
+  for (int run = 0; run < 480; ++run) {
+    for (auto& m : tb.sums()) m = random_solvable(rng);
+    Beat b = random_context(rng);
+    random_beat_sums(rng, b);
+    sp::ModeSums& m = tb.sums()[b.mode - 1];
+    const int kind = run % 12;
+    switch (kind) {
+      // s = 0, 0 < 2 s < 16, 2 s = 16 and 2 s > 16
+      case 0:
+        b.bq = with_lead(rng, rng() % 30);
+        break;
+      case 1:
+        b.bq = with_lead(rng, 30 + rng() % 7);
+        break;
+      case 2:
+        b.bq = with_lead(rng, 37);
+        break;
+      case 3:
+        b.bq = with_lead(rng, 38 + rng() % 25);
+        break;
+      // a short BT under a small BQ, which often leaves et at 0, and BT at its limits with BN
+      // at its top
+      case 4:
+        b.btre = random_wide(rng) >> 40;
+        b.btim = random_wide(rng) >> 40;
+        b.bq = with_lead(rng, 20 + rng() % 10);
+        break;
+      case 5:
+        b.btre = rng() % 2 ? INT64_MIN : INT64_MAX;
+        b.btim = random_u64(rng);
+        b.bn = 65535;
+        break;
+      // a small den under a large cov saturates Z, and the largest nu then saturates hv
+      case 6:
+        b.bq = 1 + rng() % 4096;
+        b.factor = (1 << 20) - 1;
+        b.freq = 16383;
+        break;
+      // w at 2^62 and at the top
+      case 7:
+        m.s0 = rng() % 2 ? int64_t{1} << 62 : INT64_MAX;
+        break;
+      // sums of the mode at the limit the row pushes them through, and the row beyond 2^64
+      case 8:
+      case 9:
+      case 10: {
+        if (kind >= 9) m.s0 = with_lead(rng, 62);
+        if (kind == 10) {
+          b.freq = 8192 + rng() % 8192;
+          b.factor = (1 << 20) - 1;
+          b.bq = 1 + rng() % 4096;
+        }
+        const Row r = beat_row(b, m.s0);
+        for (int f = 0; f < kSums; ++f) {
+          if (f == kSelS0 || r.d[f] == 0) continue;
+          const int64_t slack = static_cast<int64_t>(rng() % 1024);
+          *field(m, f) = r.d[f] > 0 ? INT64_MAX - slack : INT64_MIN + slack;
+        }
+        break;
+      }
+      // no line offset, which zeroes nu
+      default:
+        b.freq = 0;
+        break;
+    }
+    tb.beat() = b;
+    run_beat(tb, cover, 4 + rng() % 30);
+  }
+  cover.require(tb);
+  cover.print("beat_edges");
+  return tb.end();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Bench tb(static_cast<uint32_t>(seed_plusarg()));
-  const std::vector<Case> cases = {protocol,   random_full, random_posed, hold_kinds,
-                                   group_shifts, saturation,  realistic};
+  const std::vector<Case> cases = {protocol,  random_full, random_posed, hold_kinds,
+                                   group_shifts, saturation, realistic,  beat_off,
+                                   beat_random,  beat_blocks, beat_edges};
   return run_cases(tb, cases);
 }
