@@ -101,6 +101,7 @@ class Bench {
     dut_->i_cold_restart = 0;
     dut_->i_override = 0;
     dut_->i_sum_data = 0;
+    dut_->i_beat = 0;
     dut_->eval();
     reset();
   }

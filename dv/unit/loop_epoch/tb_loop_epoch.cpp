@@ -119,6 +119,7 @@ class Bench : public UnitBench<Vtic_loop> {
     dut_->i_epoch_end = 0;
     dut_->i_cold_restart = 0;
     dut_->i_override = 0;
+    dut_->i_beat = 0;
     dut_->eval();
   }
 
