@@ -68,14 +68,21 @@ Ports
      - in
      - ``NUM_CH`` x 24, 26, 23
      - committed loop state
+   * - ``i_beat``
+     - in
+     - ``est_beat_ctx_t``
+     - beat context in force for the blocks of the epoch, sampled with
+       ``o_loop_start`` at a run that ends an epoch (:doc:`estimator`, Beat
+       row)
    * - ``o_sum_rd``, ``o_sum_mode``, ``o_sum_sel``
      - out
-     - 1, ``log2(NUM_CH / 2)``, 3
-     - read of epoch sum ``o_sum_sel`` of mode ``o_sum_mode + 1``
+     - 1, ``log2(NUM_CH / 2)``, 4
+     - read of epoch sum ``o_sum_sel`` (``est_sum_e``) of mode
+       ``o_sum_mode + 1``, or of a beat sum, which has no mode
    * - ``i_sum_data``
      - in
      - 64
-     - the epoch sum read in the previous cycle
+     - the epoch sum read in the previous cycle, with BN in bits 15:0
    * - ``o_loop_start``
      - out
      - 1
@@ -148,13 +155,13 @@ The run takes a fixed number of cycles from ``o_loop_start`` to
      - At a run that ends an epoch
    * - 4
      - 53
-     - 200
+     - 265
    * - 8
      - 65
-     - 448
+     - 517
    * - 16
      - 89
-     - 1,136
+     - 1,213
 
 A parameter whose enable was low at the start keeps its committed value. Its
 shadow value is the value of ``i_state_*``, it takes no leakage, no clamp and

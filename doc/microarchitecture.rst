@@ -521,7 +521,7 @@ Loops
 
 ``tic_loop`` is described in :doc:`loop`. It starts in the cycle after a
 window is judged eligible and writes its result into the shadow bank within
-512 cycles, or within 1,200 cycles at a run that ends an estimator epoch. The start is timed from the window start in :doc:`interface`.
+512 cycles, or within 1,213 cycles at a run that ends an estimator epoch. The start is timed from the window start in :doc:`interface`.
 
 Differentiator
 --------------
