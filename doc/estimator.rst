@@ -711,7 +711,7 @@ when the context is valid, ``BN >= 2``, ``BQ > 0`` and ``S0 > 0`` of mode
    q'   = sh(BQ, s)                          below 2^30
    p'   = sh(BP, s)                          each part
    t    = sh(BT, 2 s - 16)                   each part
-   et   = max(lo(|tre| OR |tim| OR 1) - 30, 0)
+   et   = max(lo(|Re t| OR |Im t| OR 1) - 30, 0)
    tm   = sh(t, et)                          each part, 32 bits signed
    cov  = BN tm 2^et - p' q'                 each part, exact
    den  = q' q'
@@ -719,7 +719,7 @@ when the context is valid, ``BN >= 2``, ``BQ > 0`` and ``S0 > 0`` of mode
    cm   = sh(cov, ec)                        each part, 25 bits signed
    Z    = sat32(rnd(cm rec(norm(den)), lo(den) - ec))      z in 2^-24
    H    = sat32(rnd(Z F, 16))                each part, H in 2^-24
-   H, nu = conj(H), fq     when mi = 1
+   H, nu = conj(H), fq     when mi = 1, exact, so Im H may be 2^31
            H, -fq          otherwise         nu in 1/64 bin
    w    = S0 of mode k
    ew   = max(lo(w) - 30, 0)
