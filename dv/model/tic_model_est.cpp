@@ -1,5 +1,7 @@
 #include "tic_model_est.h"
 
+#include <algorithm>
+
 namespace tic {
 
 namespace {
@@ -462,9 +464,11 @@ LoopRun LoopModel::run(const Snapshot& snap, const CoefBank& state, const LoopCf
   int64_t te[est::kMaxCh] = {};
   t.ends_epoch = epoch != nullptr && epoch->ends;
   if (t.ends_epoch && !epoch->first) {
+    std::vector<spectral::ModeSums> sums = epoch->sums;
+    t.beat = spectral::beat_row(epoch->beat, epoch->ctx, sums);
     unsigned held = 0;
     for (int k = 0; k < nc / 2; ++k) {
-      const spectral::ModeEst m = spectral::solve_mode(epoch->sums[k], static_cast<int>(cfg.hold_log2));
+      const spectral::ModeEst m = spectral::solve_mode(sums[k], static_cast<int>(cfg.hold_log2));
       if (m.held) held |= 1u << k;
       t.modes.push_back(m);
     }
@@ -557,6 +561,10 @@ namespace {
 constexpr uint64_t kSlotPeriod = 1024;
 constexpr uint64_t kCaptureSlot = 512;
 constexpr uint64_t kBlockWords = 32;
+constexpr uint16_t kLfsrTaps = 0xB400;
+constexpr int kLfsrSteps = 8;
+constexpr uint64_t kOffsetStep = 8;
+constexpr uint64_t kBeatFormSlots = 48;
 constexpr uint64_t kPassStart = 1024;
 constexpr uint32_t kFirstEpochBlocks = 16;
 
@@ -589,15 +597,30 @@ SpectralPath::SpectralPath(int num_ch)
       epoch_(num_ch / 2, spectral::ModeSums{}) {
   pass_slots = pass_length(num_ch);
   form_slots = form_length(num_ch);
+  capture_ = capture_of(lfsr_, num_ch);
+}
+
+// the capture moves back to the last sub-block that keeps it inside its qualifier block
+uint64_t SpectralPath::capture_of(uint16_t lfsr, int num_ch) {
+  const uint64_t qual = 16 * static_cast<uint64_t>(num_ch);
+  const uint64_t a = kCaptureSlot + kOffsetStep * (lfsr & 31u);
+  const uint64_t a0 = a - a % qual;
+  return std::min(a, a0 + qual - kBlockWords);
+}
+
+void SpectralPath::next_period() {
+  for (int i = 0; i < kLfsrSteps; ++i) lfsr_ = (lfsr_ >> 1) ^ ((lfsr_ & 1u) ? kLfsrTaps : 0);
+  capture_ = capture_of(lfsr_, num_ch_);
 }
 
 uint64_t SpectralPath::pass_length(int num_ch) { return 523 - 5 * static_cast<uint64_t>(num_ch); }
 
-// the total over the unmasked bins, then four quotients of 17 cycles at a time per row
+// the total over the unmasked bins, four quotients of 17 cycles at a time per row, then the
+// beat line
 uint64_t SpectralPath::form_length(int num_ch) {
   const uint64_t m = static_cast<uint64_t>(num_ch);
   const uint64_t bins = 256 - 5 * m / 2;
-  return 6 + bins + (256 / m - 2) * (1 + 17 * m / 4);
+  return 6 + bins + (256 / m - 2) * (1 + 17 * m / 4) + kBeatFormSlots;
 }
 
 void SpectralPath::reset() {
@@ -614,11 +637,13 @@ void SpectralPath::reset() {
 
 void SpectralPath::clear_window() {
   win_.assign(modes_, spectral::ModeSums{});
+  win_beat_ = spectral::BeatSums();
   win_blocks_ = 0;
 }
 
 void SpectralPath::clear_epoch() {
   epoch_.assign(modes_, spectral::ModeSums{});
+  epoch_beat_ = spectral::BeatSums();
   epoch_blocks_ = 0;
 }
 
@@ -676,29 +701,36 @@ void SpectralPath::restart_phase(const StatsEvent& e) {
   if (e.restart) {
     clear_window();
     clear_epoch();
+    er_set_ = false;
     for (Block& b : flight_) b.doomed_restart = true;
   }
 }
 
 void SpectralPath::rest_phase(const StatsEvent& e) {
   const uint64_t t = slot_;
+  if (t > 0 && t % kSlotPeriod == 0) next_period();
 
   // weight forming, after the pass that ran at the epoch end
   if (forming_ && t >= form_end_) {
     forming_ = false;
     for (int f = 0; f < 256; ++f) r_[f] = r_next_[f];
+    ctx_ = ctx_next_;
   }
   if (form_pending_ && t >= form_after_ && !pass_running(t)) {
     form_pending_ = false;
     forming_ = true;
     form_end_ = t + form_slots;
     spectral::form_weights(p_, num_ch_, static_cast<int>(floor_log2_), r_next_);
+    spectral::BeatLine line;
+    ctx_next_ = spectral::beat_line(p_, num_ch_, &line);
     for (uint64_t& v : p_) v = 0;
     p_blocks_ = 0;
     FormRecord fr;
     fr.start = t;
     fr.end = form_end_;
     fr.r.assign(r_next_, r_next_ + 256);
+    fr.ctx = ctx_next_;
+    fr.line = line;
     form_records.push_back(fr);
     while (form_records.size() > 64) form_records.pop_front();
   }
@@ -710,7 +742,7 @@ void SpectralPath::rest_phase(const StatsEvent& e) {
   }
 
   // capture
-  if (t % kSlotPeriod == kCaptureSlot && !forming_ && !form_pending_) {
+  if (t % kSlotPeriod == capture_ && !forming_ && !form_pending_) {
     Block b;
     b.rec.capture = t;
     b.s.assign(spectral::kNb, 0);
@@ -738,6 +770,8 @@ void SpectralPath::rest_phase(const StatsEvent& e) {
     b.rec.exp = b.y.exp;
     b.blind = blind_block(b.qblock);
     b.sums = spectral::block_sums(b.y, r_, num_ch_);
+    b.beat = spectral::beat_products(b.y, ctx_);
+    b.rec.beat = b.beat.valid;
     if (!b.gated && !b.blind) {
       spectral::power_add(p_, b.y);
       b.rec.p_added = true;
@@ -773,6 +807,13 @@ void SpectralPath::complete(Block& b) {
     for (int k = 0; k < modes_; ++k) fold_sums(win_[k], b.sums[k], b.y.exp, &sat_seen_);
     ++win_blocks_;
     b.rec.folded = true;
+    if (b.beat.valid) {
+      if (!er_set_) {
+        er_ = b.y.exp;
+        er_set_ = true;
+      }
+      b.rec.beat_added = spectral::beat_add(win_beat_, b.beat, b.y.exp - er_, &sat_seen_);
+    }
   }
   if (keep_records) {
     records.push_back(b.rec);
@@ -793,6 +834,7 @@ void SpectralPath::judge(bool eligible, bool cold, const EstCfg& cfg, EpochInput
     end = p_blocks_ >= kFirstEpochBlocks;
   } else if (eligible) {
     for (int k = 0; k < modes_; ++k) add_sums(epoch_[k], win_[k], &sat_seen_);
+    spectral::beat_fold(epoch_beat_, win_beat_, &sat_seen_);
     epoch_blocks_ += win_blocks_;
     const unsigned lg = cold ? cfg.est_cold_log2 : cfg.est_log2;
     end = epoch_blocks_ >= (uint64_t{1} << lg);
@@ -808,6 +850,9 @@ void SpectralPath::judge(bool eligible, bool cold, const EstCfg& cfg, EpochInput
     v.folded = static_cast<uint32_t>(epoch_blocks_);
     v.p_blocks = p_blocks_;
     v.sums = epoch_;
+    v.beat = epoch_beat_;
+    v.er_set = er_set_;
+    v.er = er_;
     verdict_records.push_back(v);
     while (verdict_records.size() > 4096) verdict_records.pop_front();
   }
@@ -815,6 +860,7 @@ void SpectralPath::judge(bool eligible, bool cold, const EstCfg& cfg, EpochInput
 
   // epoch end: blocks in flight dropped, weights formed once no pass runs
   for (Block& b : flight_) b.doomed_epoch = true;
+  er_set_ = false;
   form_pending_ = true;
   form_after_ = slot_ + 1;
   floor_log2_ = cfg.floor_log2;
@@ -825,6 +871,8 @@ void SpectralPath::judge(bool eligible, bool cold, const EstCfg& cfg, EpochInput
     first_epoch_ = false;
   } else {
     out.sums = epoch_;
+    out.beat = epoch_beat_;
+    out.ctx = ctx_;
     clear_epoch_next_ = true;
   }
 }

@@ -292,6 +292,8 @@ struct EpochInput {
   bool ends = false;
   bool first = false;
   std::vector<spectral::ModeSums> sums;  // modes 1 .. NUM_CH / 2
+  spectral::BeatSums beat;
+  spectral::BeatCtx ctx;  // in force for the epoch's blocks
 };
 
 // internals of one run, for debugging a mismatch
@@ -313,6 +315,7 @@ struct LoopTrace {
   unsigned held = 0;            // bit k - 1 for mode k
   unsigned kg = 0;              // steps used for gain and skew
   unsigned ks = 0;
+  spectral::BeatRow beat;
   std::vector<spectral::ModeEst> modes;
 };
 
@@ -402,6 +405,12 @@ class SpectralPath {
   const uint64_t* power() const { return p_; }
   const std::vector<spectral::ModeSums>& window_sums() const { return win_; }
   const std::vector<spectral::ModeSums>& epoch_sums() const { return epoch_; }
+  const spectral::BeatSums& window_beat() const { return win_beat_; }
+  const spectral::BeatSums& epoch_beat() const { return epoch_beat_; }
+  const spectral::BeatCtx& beat_ctx() const { return ctx_; }
+  // capture slot o of the period being worked off, and of a period with the given LFSR state
+  uint64_t capture_slot() const { return capture_; }
+  static uint64_t capture_of(uint16_t lfsr, int num_ch);
   // words of a verdict's slot or earlier that had not arrived when it was given
   uint64_t late_verdicts = 0;
 
@@ -424,6 +433,8 @@ class SpectralPath {
     bool p_added = false;
     bool folded = false;
     int exp = 0;
+    bool beat = false;        // the block had beat values
+    bool beat_added = false;  // and they entered the window's beat sums
   };
   enum DropReason { kDropGated, kDropBlind, kDropWindowEnd, kDropRestart, kDropEpoch };
   bool keep_records = false;
@@ -436,12 +447,17 @@ class SpectralPath {
     uint32_t folded = 0;  // blocks in the epoch sums after the fold
     uint32_t p_blocks = 0;
     std::vector<spectral::ModeSums> sums;  // epoch sums after the fold
+    spectral::BeatSums beat;
+    bool er_set = false;  // before an epoch end takes it away
+    int er = 0;
   };
   std::deque<VerdictRecord> verdict_records;
   struct FormRecord {
     uint64_t start = 0;
     uint64_t end = 0;  // first slot with the new weights
     std::vector<uint16_t> r;
+    spectral::BeatCtx ctx;
+    spectral::BeatLine line;
   };
   std::deque<FormRecord> form_records;
 
@@ -464,6 +480,7 @@ class SpectralPath {
     std::vector<int32_t> s;
     spectral::Spectrum y{};
     std::vector<spectral::ModeSums> sums;
+    spectral::BeatBlock beat;
   };
 
   void restart_phase(const StatsEvent& e);
@@ -474,6 +491,7 @@ class SpectralPath {
   void clear_epoch();
   bool pass_running(uint64_t t) const;
   bool blind_block(uint64_t index) const;
+  void next_period();
 
   int num_ch_;
   int modes_;
@@ -484,9 +502,14 @@ class SpectralPath {
   std::deque<Block> flight_;
   std::deque<std::pair<uint64_t, bool>> qual_;  // recent block verdicts
 
+  uint16_t lfsr_ = 1;
+  uint64_t capture_ = 0;
+
   uint64_t p_[256] = {};
   uint16_t r_[256] = {};
   uint16_t r_next_[256] = {};
+  spectral::BeatCtx ctx_;
+  spectral::BeatCtx ctx_next_;
   uint32_t p_blocks_ = 0;
   bool first_epoch_ = true;
   bool forming_ = false;
@@ -499,6 +522,10 @@ class SpectralPath {
   bool clear_epoch_next_ = false;
   std::vector<spectral::ModeSums> win_;
   std::vector<spectral::ModeSums> epoch_;
+  spectral::BeatSums win_beat_;
+  spectral::BeatSums epoch_beat_;
+  bool er_set_ = false;
+  int er_ = 0;
   uint64_t win_blocks_ = 0;
   uint64_t epoch_blocks_ = 0;
   uint32_t epochs_ = 0;

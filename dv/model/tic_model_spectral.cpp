@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <climits>
 #include <cmath>
+#include <cstdlib>
 
 namespace tic {
 
@@ -36,6 +37,22 @@ int64_t sat32(i128 x) {
   return static_cast<int64_t>(x);
 }
 
+i128 rnd128(i128 x, int k) {
+  if (k <= 0) return sh128(x, k);
+  return sh128(x + (i128{1} << (k - 1)), k);
+}
+
+i128 abs128(i128 x) { return x < 0 ? -x : x; }
+
+int lo128(i128 x) {
+  int r = -1;
+  while (x > 0) {
+    x >>= 1;
+    ++r;
+  }
+  return r;
+}
+
 // stage shift from the largest component of a stage input
 int stage_shift(const int32_t* re, const int32_t* im, int count) {
   int sg = 0;
@@ -60,6 +77,9 @@ struct Tables {
   int wim[256];
   int cw[16];
   int sw[16];
+  int thr[kBeatThr];
+  int rn[kBeatRn];
+  int ri[kBeatRi];
 
   Tables() {
     for (int n = 0; n < kNb; ++n) {
@@ -76,6 +96,24 @@ struct Tables {
       cw[i] = static_cast<int>(std::lround(16384.0 * std::cos(2.0 * kPi * i / 16.0)));
       sw[i] = static_cast<int>(std::lround(16384.0 * std::sin(2.0 * kPi * i / 16.0)));
     }
+
+    // beat tables from the rounded window
+    const double r0 = window_kernel(0.0);
+    for (int i = 0; i < kBeatThr; ++i) {
+      const double x = (i + 0.5) / kBeatFrac;
+      const double ratio = window_kernel(1.0 + x) / window_kernel(1.0 - x);
+      thr[i] = static_cast<int>(std::lround(65536.0 * (ratio * ratio)));
+    }
+    for (int i = 0; i < kBeatRn; ++i)
+      rn[i] = static_cast<int>(std::lround(32768.0 * window_kernel(double(i) / kBeatFrac) / r0));
+    for (int i = 0; i < kBeatRi; ++i)
+      ri[i] = static_cast<int>(std::lround(2048.0 * r0 / window_kernel(double(i) / kBeatFrac)));
+  }
+
+  double window_kernel(double x) const {
+    double sum = 0.0;
+    for (int n = 0; n < kNb; ++n) sum += win[n] * std::cos(2.0 * kPi * x * (n - kHalf) / kNb);
+    return sum;
   }
 };
 
@@ -121,6 +159,10 @@ bool masked(int f, int num_ch) {
 }
 
 int window(int n) { return tables().win[n & (kNb - 1)]; }
+double kernel(double x) { return tables().window_kernel(x); }
+int beat_thr(int i) { return tables().thr[i]; }
+int beat_rn(int i) { return tables().rn[i]; }
+int beat_ri(int i) { return tables().ri[i]; }
 int twiddle_re(int q) { return tables().wre[q & 255]; }
 int twiddle_im(int q) { return tables().wim[q & 255]; }
 
@@ -390,6 +432,143 @@ ModeEst solve_mode(const ModeSums& epoch, int hold_log2) {
   est.bre = scaled(nbre, eb, kb);
   est.bim = scaled(nbim, eb, kb);
   return est;
+}
+
+// beat
+
+BeatCtx beat_line(const uint64_t p[256], int num_ch, BeatLine* seen) {
+  BeatCtx ctx;
+  BeatLine l;
+  for (int f = kBeatLo; f <= kBeatHi; ++f) {
+    if (masked(f, num_ch)) continue;
+    if (l.bin < 0 || p[f] > p[l.bin]) l.bin = f;
+  }
+  const int b = l.bin;
+  if (b >= 0) {
+    bool open = true;
+    for (int f = b - 3; f <= b + 3; ++f) open = open && !masked(f, num_ch);
+    l.line = open && p[b] > p[b - 1] && p[b] >= p[b + 1] && p[b] >= (p[b - 3] << kBeatRiseLog2) &&
+             p[b] >= (p[b + 3] << kBeatRiseLog2);
+  }
+  if (l.line) {
+    const bool up = p[b + 1] >= p[b - 1];
+    const uint64_t lo_p = up ? p[b - 1] : p[b + 1];
+    const uint64_t hi_p = up ? p[b + 1] : p[b - 1];
+    uint64_t rho = kRmax;
+    if (hi_p != 0) {
+      const unsigned __int128 quotient = (static_cast<unsigned __int128>(lo_p) << 16) / hi_p;
+      rho = quotient > kRmax ? kRmax : static_cast<uint64_t>(quotient);
+    }
+    int count = 0;
+    for (int i = 0; i < kBeatThr; ++i) count += rho < static_cast<uint64_t>(beat_thr(i)) ? 1 : 0;
+    l.frac = up ? count : -count;
+
+    const int spacing = kNb / num_ch;
+    const int fq = kBeatFrac * b + l.frac;
+    l.multiple = (2 * fq + 32 * spacing) / (kBeatFrac * spacing);
+    l.offset = 2 * fq - kBeatFrac * spacing * l.multiple;
+    if (l.multiple % 2 == 1 && std::abs(l.offset) <= kBeatFrac * kBeatBins) {
+      ctx.valid = true;
+      ctx.bin = b;
+      ctx.mirror = 2 * l.multiple >= num_ch;
+      ctx.mode = ctx.mirror ? num_ch - l.multiple : l.multiple;
+      ctx.freq = fq;
+      const int64_t num = beat_rn(std::abs(l.frac));
+      const int64_t den = beat_ri(std::abs(l.offset - l.frac));
+      ctx.factor = rnd(num * den, 10);
+    }
+  }
+  if (seen) *seen = l;
+  return ctx;
+}
+
+BeatBlock beat_products(const Spectrum& y, const BeatCtx& ctx) {
+  BeatBlock out;
+  if (!ctx.valid) return out;
+  const int64_t re = y.re[ctx.bin];
+  const int64_t im = y.im[ctx.bin];
+  out.valid = true;
+  out.pre = re * re - im * im;
+  out.pim = 2 * re * im;
+  out.q = re * re + im * im;
+  out.tre = (out.pre * out.q) >> 16;
+  out.tim = (out.pim * out.q) >> 16;
+  return out;
+}
+
+bool beat_add(BeatSums& acc, const BeatBlock& blk, int de, bool* sat) {
+  if (de > kBeatExpMax || de < -kBeatExpMax) return false;
+  acc.pre = clamp64(i128{acc.pre} + sh128(blk.pre, -2 * de), sat);
+  acc.pim = clamp64(i128{acc.pim} + sh128(blk.pim, -2 * de), sat);
+  acc.q = clamp64(i128{acc.q} + sh128(blk.q, -2 * de), sat);
+  acc.tre = clamp64(i128{acc.tre} + sh128(blk.tre, -4 * de), sat);
+  acc.tim = clamp64(i128{acc.tim} + sh128(blk.tim, -4 * de), sat);
+  acc.n = std::min<uint32_t>(65535, acc.n + 1);
+  return true;
+}
+
+void beat_fold(BeatSums& acc, const BeatSums& win, bool* sat) {
+  acc.pre = add_sat(acc.pre, win.pre, sat);
+  acc.pim = add_sat(acc.pim, win.pim, sat);
+  acc.q = add_sat(acc.q, win.q, sat);
+  acc.tre = add_sat(acc.tre, win.tre, sat);
+  acc.tim = add_sat(acc.tim, win.tim, sat);
+  acc.n = std::min<uint32_t>(65535, acc.n + win.n);
+}
+
+BeatRow beat_row(const BeatSums& sums, const BeatCtx& ctx, std::vector<ModeSums>& modes) {
+  BeatRow row;
+  if (!ctx.valid || sums.n < 2 || sums.q <= 0) return row;
+  ModeSums& m = modes[ctx.mode - 1];
+  if (m.s0 <= 0) return row;
+
+  // covariance of Y(b)^2 and |Y(b)|^2 over the square of the mean power
+  const int s = std::max(lo(static_cast<uint64_t>(sums.q)) - 29, 0);
+  const i128 qs = sh128(sums.q, s);
+  const i128 pre = sh128(sums.pre, s);
+  const i128 pim = sh128(sums.pim, s);
+  const i128 tre = sh128(sums.tre, 2 * s - 16);
+  const i128 tim = sh128(sums.tim, 2 * s - 16);
+  const int et = std::max(lo128(abs128(tre) | abs128(tim) | 1) - 30, 0);
+  const i128 count = sums.n;
+  const i128 cre = count * sh128(tre, et) * (i128{1} << et) - pre * qs;
+  const i128 cim = count * sh128(tim, et) * (i128{1} << et) - pim * qs;
+  const i128 den = qs * qs;
+  const int ec = lo128(std::max({abs128(cre), abs128(cim), i128{1}})) - 23;
+  const int64_t rd = rec(norm(static_cast<int64_t>(den)));
+  const int ed = lo128(den);
+  row.zre = sat32(rnd128(sh128(cre, ec) * rd, ed - ec));
+  row.zim = sat32(rnd128(sh128(cim, ec) * rd, ed - ec));
+
+  // the image, and the row at its regressor with the weight of its mode
+  row.hre = sat32(rnd128(i128{row.zre} * ctx.factor, 16));
+  row.him = sat32(rnd128(i128{row.zim} * ctx.factor, 16));
+  if (ctx.mirror) {
+    row.him = -row.him;
+    row.nu = ctx.freq;
+  } else {
+    row.nu = -ctx.freq;
+  }
+  const int64_t w = m.s0;
+  const int ew = std::max(lo(static_cast<uint64_t>(w)) - 30, 0);
+  const i128 wm = sh128(w, ew);
+  const i128 nu = row.nu;
+  const i128 hvre = sat32(rnd128(nu * row.hre, 6));
+  const i128 hvim = sat32(rnd128(nu * row.him, 6));
+  const i128 delta[7] = {sh128(wm * row.hre, 24 - ew), sh128(wm * row.him, 24 - ew),
+                         sh128(wm * hvre, 24 - ew),     sh128(wm * hvim, 24 - ew),
+                         w,                             sh128(wm * nu, 6 - ew),
+                         sh128(wm * nu * nu, 12 - ew)};
+  int64_t* const sum[7] = {&m.ure, &m.uim, &m.vre, &m.vim, &m.s0, &m.s1, &m.s2};
+  int64_t* const shown[7] = {&row.delta.ure, &row.delta.uim, &row.delta.vre, &row.delta.vim,
+                             &row.delta.s0,  &row.delta.s1,  &row.delta.s2};
+  for (int i = 0; i < 7; ++i) {
+    *shown[i] = clamp64(delta[i], nullptr);
+    *sum[i] = clamp64(i128{*sum[i]} + delta[i], nullptr);
+  }
+  row.formed = true;
+  row.mode = ctx.mode;
+  return row;
 }
 
 // inverse mode DFT

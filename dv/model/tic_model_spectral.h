@@ -69,6 +69,76 @@ ModeEst solve_mode(const ModeSums& epoch, int hold_log2);
 // ge[c] and te[c] from the estimates of modes 1 .. M/2
 void channel_estimates(const std::vector<ModeEst>& modes, int num_ch, int64_t ge[], int64_t te[]);
 
+// beat tables from the window, and the kernel R(x) they are taken from
+constexpr int kBeatFrac = 64;
+constexpr int kBeatThr = 32;
+constexpr int kBeatRn = 33;
+constexpr int kBeatRi = 161;
+constexpr int kBeatLo = 4;
+constexpr int kBeatHi = 252;
+constexpr int kBeatRiseLog2 = 6;
+constexpr int kBeatBins = 2;
+constexpr int kBeatExpMax = 3;
+double kernel(double x);
+int beat_thr(int i);
+int beat_rn(int i);
+int beat_ri(int i);
+
+// beat context of one forming: line bin b, mode k, mirror mi, fq in 1/64 bin and the factor F
+struct BeatCtx {
+  bool valid = false;
+  int bin = 0;
+  int mode = 0;
+  bool mirror = false;
+  int freq = 0;
+  int64_t factor = 0;
+};
+
+// what the line search saw, for the tests
+struct BeatLine {
+  int bin = -1;       // largest P over the unmasked bins of 4 .. 252, -1 when none
+  bool line = false;  // the peak tests hold
+  int frac = 0;       // x
+  int multiple = 0;   // m
+  int offset = 0;     // e
+};
+BeatCtx beat_line(const uint64_t p[256], int num_ch, BeatLine* seen = nullptr);
+
+// pre, pim, q, tre and tim of Y(b), present when the context is valid
+struct BeatBlock {
+  bool valid = false;
+  int64_t pre = 0;
+  int64_t pim = 0;
+  int64_t q = 0;
+  int64_t tre = 0;
+  int64_t tim = 0;
+};
+BeatBlock beat_products(const Spectrum& y, const BeatCtx& ctx);
+
+struct BeatSums {
+  int64_t pre = 0;
+  int64_t pim = 0;
+  int64_t q = 0;
+  int64_t tre = 0;
+  int64_t tim = 0;
+  uint32_t n = 0;
+};
+// a used block at dE = E - Er; false when |dE| > 3 and nothing is added
+bool beat_add(BeatSums& acc, const BeatBlock& blk, int de, bool* sat);
+void beat_fold(BeatSums& acc, const BeatSums& win, bool* sat);
+
+// the terms of the beat row, for the tests
+struct BeatRow {
+  bool formed = false;
+  int mode = 0;  // k
+  int64_t zre = 0, zim = 0;  // z in 2^-24
+  int64_t hre = 0, him = 0;  // H in 2^-24, conjugated for a mirror
+  int nu = 0;                // 1/64 bin
+  ModeSums delta;
+};
+// adds the beat row to the sums of its mode, modes 1 .. M/2 at index k - 1
+BeatRow beat_row(const BeatSums& sums, const BeatCtx& ctx, std::vector<ModeSums>& modes);
+
 // helpers of the loop notation
 int64_t sh(int64_t x, int k);
 int64_t rnd(int64_t x, int k);

@@ -61,3 +61,27 @@ uc2: $(BUILD_DIR)/closed_loop
 	  $(BUILD_DIR)/closed_loop --name $$n --seed $(SEED) --out $(BUILD_DIR)/uc2 \
 	  --spur $(ROOT)/dv/scripts/spur.py "$$@" $(ARGS) > $(BUILD_DIR)/uc2/$$n.log 2>&1'
 	@cat $(BUILD_DIR)/uc2/*.log | grep '^SPUR'
+
+# tones within about 0.001 fs of an odd multiple of fs / (2 NUM_CH), judged on 16,384 output
+# samples after 2^24 aggregate samples, at the default build or with CFG=large
+CFG ?= default
+ifeq ($(CFG),large)
+  ODD_BUILD := --num-ch 16 --data-w 14 --taps 23
+  ODD_TONES := 0.03067 0.03222 0.09479 0.15569 0.15571
+else
+  ODD_BUILD :=
+  ODD_TONES := 0.06192 0.06347 0.18854 0.31194 0.31196 0.188309
+endif
+SEEDS ?= 1
+
+.PHONY: odd
+odd: $(BUILD_DIR)/closed_loop
+	@mkdir -p $(BUILD_DIR)/odd
+	@rm -f $(BUILD_DIR)/odd/$(CFG)_*.log
+	@for s in $$(seq 1 $(SEEDS)); do for f in $(ODD_TONES); do echo "$$f $$s"; done; done | \
+	  xargs -P 2 -L 1 sh -c '$(BUILD_DIR)/closed_loop --name $(CFG)_$$0_s$$1 --seed $$1 \
+	  --out $(BUILD_DIR)/odd --spur $(ROOT)/dv/scripts/spur.py --tone $$0 --capture 16384 \
+	  $(ODD_BUILD) $(ARGS) > $(BUILD_DIR)/odd/$(CFG)_$$0_s$$1.log 2>&1'
+	@cat $(BUILD_DIR)/odd/$(CFG)_*.log | grep '^SPUR' | sort || { echo "no SPUR line"; exit 1; }
+	@n=$$(cat $(BUILD_DIR)/odd/$(CFG)_*.log | grep -c '^SPUR'); \
+	  if [ $$n -ne $$(( $(SEEDS) * $(words $(ODD_TONES)) )) ]; then echo "$$n SPUR lines"; exit 1; fi

@@ -38,6 +38,7 @@ struct Options {
   double pulse = 0.0;  // tone added on 24 words in every 128
   double pulse_amp = 0.0;
   uint64_t samples = uint64_t{1} << 24;
+  uint64_t capture = kFftSamples;  // output samples of the spur measurement
   uint64_t completion = 0;  // 0 keeps the model's 2,112
   int kg_cold = -1, ks_cold = -1, n_cold = -1, kg = -1, ks = -1, ko = -1;
   int est_log2 = -1, est_cold_log2 = -1, floor_log2 = -1, hold_log2 = -1;
@@ -342,12 +343,14 @@ class Loop {
         if (o_.trace && epoch_.ends) {
           const uint64_t* d = spectral_.drop_reason;
           std::printf("TRACE cycle=%" PRIu64 " epoch_end=%u first=%d cold=%d eligible=%d drops=%u "
-                      "used=%u ineligible=%u by_reason=%llu,%llu,%llu,%llu,%llu\n",
+                      "used=%u ineligible=%u by_reason=%llu,%llu,%llu,%llu,%llu line=%d,%d,%d,%d,%d,%lld\n",
                       cycle_, spectral_.epochs(), epoch_.first, cold, v.eligible,
                       spectral_.dropped(), spectral_.used(), ineligible_,
                       static_cast<unsigned long long>(d[0]), static_cast<unsigned long long>(d[1]),
                       static_cast<unsigned long long>(d[2]), static_cast<unsigned long long>(d[3]),
-                      static_cast<unsigned long long>(d[4]));
+                      static_cast<unsigned long long>(d[4]), epoch_.ctx.valid, epoch_.ctx.bin,
+                      epoch_.ctx.mode, epoch_.ctx.mirror, epoch_.ctx.freq,
+                      static_cast<long long>(epoch_.ctx.factor));
           ineligible_ = 0;
         }
         if (!v.eligible) judged_.pop_front();
@@ -368,9 +371,13 @@ class Loop {
             gmax = std::max<int64_t>(gmax, std::llabs(run.trace.e[c]));
             tmax = std::max<int64_t>(tmax, std::llabs(run.trace.a[c]));
           }
-          std::printf("TRACE cycle=%" PRIu64 " update=%d held=0x%x kg=%u ks=%u max_ge=%lld max_te=%lld\n",
+          const tic::spectral::BeatRow& b = run.trace.beat;
+          std::printf("TRACE cycle=%" PRIu64 " update=%d held=0x%x kg=%u ks=%u max_ge=%lld max_te=%lld "
+                      "beat=%d mode=%d nu=%d h=%lld,%lld beat_blocks=%u\n",
                       cycle_, updates, run.trace.held, run.trace.kg, run.trace.ks,
-                      static_cast<long long>(gmax), static_cast<long long>(tmax));
+                      static_cast<long long>(gmax), static_cast<long long>(tmax), b.formed, b.mode,
+                      b.nu, static_cast<long long>(b.hre), static_cast<long long>(b.him),
+                      epoch_.beat.n);
           residual("TRACE residual", run.result);
         }
       }
@@ -442,9 +449,9 @@ class Loop {
 double spur_of(Loop& lp, const Options& o, double f0, const std::string& tag) {
   std::vector<int16_t> samples;
   lp.sink = &samples;
-  while (samples.size() < kFftSamples) lp.idle(1);
+  while (samples.size() < o.capture) lp.idle(1);
   lp.sink = nullptr;
-  samples.resize(kFftSamples);
+  samples.resize(o.capture);
   const std::string bin = o.out_dir + "/" + o.name + "_" + tag + ".bin";
   FILE* f = std::fopen(bin.c_str(), "wb");
   if (!f) return 0.0;
@@ -492,6 +499,7 @@ int main(int argc, char** argv) {
     else if (a == "--tones") o.tones = std::stoi(next());
     else if (a == "--pulse") std::sscanf(next().c_str(), "%lf,%lf", &o.pulse, &o.pulse_amp);
     else if (a == "--samples") o.samples = std::stoull(next());
+    else if (a == "--capture") o.capture = std::stoull(next());
     else if (a == "--completion") o.completion = std::stoull(next());
     else if (a == "--kg-cold") o.kg_cold = std::stoi(next());
     else if (a == "--ks-cold") o.ks_cold = std::stoi(next());
@@ -564,7 +572,7 @@ int main(int argc, char** argv) {
   lp.write(TIC_REG_CTRL, TIC_MODE_TRACKING | TIC_CTRL_OFF_EN | TIC_CTRL_GAIN_EN | TIC_CTRL_SKEW_EN);
   const uint64_t start = lp.cycle();
   const uint64_t words = o.samples / kLanes;
-  const uint64_t run = o.pulsed ? 2 * words : words - kFftSamples / kLanes;
+  const uint64_t run = o.pulsed ? 2 * words : words - o.capture / kLanes;
   while (lp.cycle() - start < run) lp.idle(1);
 
   const tic::SpectralPath& sp = lp.spectral();
