@@ -17,7 +17,7 @@ build: $(BIN)
 
 $(BIN): $(SOURCES) $(HEADERS)
 	@mkdir -p $(BUILD_DIR)
-	$(CXX) $(CXXFLAGS) -I$(ROOT)/dv/model -o $@ $(SOURCES)
+	$(CXX) $(CXXFLAGS) -I$(ROOT)/dv/model -DTIC_TABLES_PKG='"$(ROOT)/rtl/tic_est_tables_pkg.sv"' -o $@ $(SOURCES)
 
 # a run that stops early leaves no END line and fails
 test: $(BIN)

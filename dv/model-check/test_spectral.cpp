@@ -875,6 +875,516 @@ bool case_recover_4() { return recover(4); }
 bool case_recover_8() { return recover(8); }
 bool case_recover_16() { return recover(16); }
 
+// beat tables, line, products, sums and row
+
+// a table of the generated RTL package, empty when the package or the table is missing
+std::vector<long> package_table(const char* name) {
+  std::vector<long> out;
+  FILE* f = std::fopen(TIC_TABLES_PKG, "r");
+  if (!f) return out;
+  std::string text;
+  char buf[4096];
+  size_t n = 0;
+  while ((n = std::fread(buf, 1, sizeof buf, f)) > 0) text.append(buf, n);
+  std::fclose(f);
+  size_t at = text.find(std::string(name) + "[");
+  if (at == std::string::npos) return out;
+  at = text.find("'{", at);
+  const size_t end = text.find("};", at);
+  for (size_t i = text.find("'d", at); i < end; i = text.find("'d", i + 2))
+    out.push_back(std::strtol(text.c_str() + i + 2, nullptr, 10));
+  return out;
+}
+
+struct PkgTables {
+  std::vector<long> thr, rn, ri;
+  bool ok = false;
+};
+
+const PkgTables& pkg() {
+  static PkgTables t = [] {
+    PkgTables p;
+    p.thr = package_table("EST_BEAT_THR");
+    p.rn = package_table("EST_BEAT_RN");
+    p.ri = package_table("EST_BEAT_RI");
+    p.ok = p.thr.size() == kBeatThr && p.rn.size() == kBeatRn && p.ri.size() == kBeatRi;
+    return p;
+  }();
+  return t;
+}
+
+bool near_tie(double v) { return std::abs(v - std::floor(v) - 0.5) < 1e-6; }
+
+bool case_beat_tables() {
+  const PkgTables& t = pkg();
+  if (!t.ok) {
+    error("tables of %s not read (%zu, %zu, %zu entries)", TIC_TABLES_PKG, t.thr.size(), t.rn.size(), t.ri.size());
+    return false;
+  }
+  const double r0 = kernel(0.0);
+  for (int i = 0; i < kBeatThr; ++i) {
+    const double x = (i + 0.5) / 64;
+    const double v = 65536.0 * std::pow(kernel(1 + x) / kernel(1 - x), 2);
+    if (near_tie(v)) error("THR[%d] near a tie, %.8f", i, v);
+    if (beat_thr(i) != t.thr[i] || std::abs(beat_thr(i) - v) > 0.5) error("THR[%d] %d, package %ld, %.3f", i, beat_thr(i), t.thr[i], v);
+    if (i > 0 && beat_thr(i) >= beat_thr(i - 1)) error("THR not falling at %d", i);
+  }
+  for (int i = 0; i < kBeatRn; ++i) {
+    const double v = 32768.0 * kernel(i / 64.0) / r0;
+    if (near_tie(v)) error("RN[%d] near a tie", i);
+    if (beat_rn(i) != t.rn[i] || std::abs(beat_rn(i) - v) > 0.5) error("RN[%d] %d, package %ld", i, beat_rn(i), t.rn[i]);
+  }
+  for (int i = 0; i < kBeatRi; ++i) {
+    const double v = 2048.0 * r0 / kernel(i / 64.0);
+    if (near_tie(v)) error("RI[%d] near a tie", i);
+    if (beat_ri(i) != t.ri[i] || std::abs(beat_ri(i) - v) > 0.5) error("RI[%d] %d, package %ld", i, beat_ri(i), t.ri[i]);
+    if (i > 0 && beat_ri(i) < beat_ri(i - 1)) error("RI not rising at %d", i);
+  }
+
+  // D(x) exp(j pi x) is R(x) but for the unpaired win[0]
+  for (double x = -3.0; x <= 3.0; x += 0.0625) {
+    cplx d = 0;
+    for (int n = 0; n < kNb; ++n) d += static_cast<double>(window(n)) * std::polar(1.0, -2 * kPi * x * n / kNb);
+    const cplx want(kernel(x), window(0) * std::sin(kPi * x));
+    if (std::abs(d * std::polar(1.0, kPi * x) - want) > 1e-6 * kernel(0.0)) error("D(%.4f) off R", x);
+  }
+  // F fits 20 bits
+  const long top = (t.rn[0] * t.ri[kBeatRi - 1] + 512) >> 10;
+  if (top >= (1L << 20)) error("largest F %ld does not fit 20 bits", top);
+  std::printf("  THR %ld .. %ld, RN %ld .. %ld, RI %ld .. %ld, largest F %ld\n", t.thr[0], t.thr[31], t.rn[0],
+              t.rn[32], t.ri[0], t.ri[160], top);
+  return errors == 0;
+}
+
+// the beat line of the specification with the package's tables
+BeatCtx ref_beat_line(const uint64_t p[256], int m) {
+  const PkgTables& t = pkg();
+  BeatCtx ctx;
+  int b = -1;
+  for (int f = 4; f <= 252; ++f)
+    if (!masked(f, m) && (b < 0 || p[f] > p[b])) b = f;
+  if (b < 0) return ctx;
+  for (int f = b - 3; f <= b + 3; ++f)
+    if (masked(f, m)) return ctx;
+  using u128 = unsigned __int128;
+  if (!(p[b] > p[b - 1] && p[b] >= p[b + 1])) return ctx;
+  if (u128{p[b]} < u128{p[b - 3]} * 64 || u128{p[b]} < u128{p[b + 3]} * 64) return ctx;
+  const bool up = p[b + 1] >= p[b - 1];
+  const u128 lo = up ? p[b - 1] : p[b + 1];
+  const u128 hi = up ? p[b + 1] : p[b - 1];
+  const u128 rho = hi == 0 ? 65535 : std::min<u128>(65535, (lo << 16) / hi);
+  int x = 0;
+  for (long v : t.thr) x += rho < static_cast<u128>(v) ? 1 : 0;
+  if (!up) x = -x;
+  const int spacing = 512 / m;
+  const int fq = 64 * b + x;
+  int mult = 0;
+  for (int j = 1; j < m; ++j)
+    if (std::abs(2 * fq - 64 * spacing * j) < std::abs(2 * fq - 64 * spacing * mult)) mult = j;
+  const int e = 2 * fq - 64 * spacing * mult;
+  if (mult % 2 == 0 || std::abs(e) > 128) return ctx;
+  ctx.valid = true;
+  ctx.bin = b;
+  ctx.mirror = 2 * mult > m;
+  ctx.mode = ctx.mirror ? m - mult : mult;
+  ctx.freq = fq;
+  ctx.factor = (t.rn[std::abs(x)] * t.ri[std::abs(e - x)] + 512) >> 10;
+  return ctx;
+}
+
+bool same_ctx(const BeatCtx& a, const BeatCtx& b) {
+  if (a.valid != b.valid) return false;
+  return !a.valid || (a.bin == b.bin && a.mode == b.mode && a.mirror == b.mirror && a.freq == b.freq &&
+                      a.factor == b.factor);
+}
+
+// P of a tone at f1 bins over a floor
+void tone_power(uint64_t p[256], double f1, double peak, double floor_level) {
+  const double r0 = kernel(0.0);
+  for (int f = 0; f < 256; ++f) {
+    const double k = kernel(f - f1) / r0;
+    const double k2 = kernel(f + f1) / r0;
+    p[f] = static_cast<uint64_t>(peak * (k * k + k2 * k2) + floor_level * uniform(0.5, 1.5));
+  }
+}
+
+bool case_beat_line() {
+  if (!pkg().ok) {
+    error("package tables not read");
+    return false;
+  }
+  int taken = 0;
+  double worst_freq = 0;
+  double worst_factor = 0;
+  for (int m : {4, 8, 16}) {
+    const int spacing = 512 / m;
+    for (int trial = 0; trial < 3000; ++trial) {
+      // a tone within 3 bins of an odd multiple of L / 2, or anywhere
+      double f1;
+      if (trial % 3 != 2) {
+        const int odd = 2 * static_cast<int>(rng() % (m / 2 < 1 ? 1 : m / 2)) + 1;
+        f1 = odd * spacing / 2.0 + uniform(-1.5, 1.5);
+      } else {
+        f1 = uniform(5, 250);
+      }
+      uint64_t p[256];
+      const double peak = std::ldexp(1.0, 20 + static_cast<int>(rng() % 27));
+      tone_power(p, f1, peak, peak * uniform(0, 1e-7));
+      BeatLine seen;
+      const BeatCtx got = beat_line(p, m, &seen);
+      const BeatCtx want = ref_beat_line(p, m);
+      if (!same_ctx(got, want))
+        error("NUM_CH %d f1 %.4f: line %d b %d k %d mi %d fq %d F %lld, reference %d b %d k %d mi %d fq %d F %lld", m, f1,
+              got.valid, got.bin, got.mode, got.mirror, got.freq, static_cast<long long>(got.factor), want.valid,
+              want.bin, want.mode, want.mirror, want.freq, static_cast<long long>(want.factor));
+      if (!seen.line) continue;
+      // the fraction within half a step of the tone, and F against the kernel
+      const double err = std::abs(kBeatFrac * (seen.bin + seen.frac / 64.0) - kBeatFrac * f1);
+      worst_freq = std::max(worst_freq, err);
+      if (err > 0.52) error("NUM_CH %d f1 %.4f: fq %d off by %.2f of 1/64 bin", m, f1, kBeatFrac * seen.bin + seen.frac, err);
+      const double two_f1 = 2 * (seen.bin + seen.frac / 64.0);
+      const int mult = static_cast<int>(std::floor(two_f1 / spacing + 0.5));
+      const bool odd = mult % 2 == 1 && std::abs(two_f1 - mult * spacing) <= 2.0;
+      if (got.valid != odd) error("NUM_CH %d f1 %.4f: taken %d", m, f1, got.valid);
+      if (!got.valid) continue;
+      ++taken;
+      const double x = seen.frac / 64.0;
+      const double e = seen.offset / 64.0;
+      const double want_f = 65536.0 * kernel(x) / kernel(e - x);
+      worst_factor = std::max(worst_factor, std::abs(got.factor - want_f) / want_f);
+      if (std::abs(got.factor - want_f) > 4e-4 * want_f + 1) error("F %lld, kernel %.1f", static_cast<long long>(got.factor), want_f);
+      if (got.mode < 1 || 2 * got.mode >= m || (got.mirror ? m - got.mode : got.mode) != mult)
+        error("NUM_CH %d f1 %.4f: mode %d mirror %d for m %d", m, f1, got.mode, got.mirror, mult);
+    }
+  }
+
+  // edges of the rules on a peak at bin 96, NUM_CH 8
+  auto base = [](uint64_t p[256]) {
+    for (int f = 0; f < 256; ++f) p[f] = 1000;
+    p[95] = 500000;
+    p[96] = 1000000;
+    p[97] = 600000;
+    p[93] = 15625;
+    p[99] = 15625;
+  };
+  struct Edge {
+    const char* what;
+    std::function<void(uint64_t*)> change;
+    int bin;
+    bool line;
+  };
+  const Edge edges[] = {
+      {"plain", [](uint64_t*) {}, 96, true},
+      {"rise one short below", [](uint64_t* p) { p[93] = 15626; }, 96, false},
+      {"rise one short above", [](uint64_t* p) { p[99] = 15626; }, 96, false},
+      {"equal upper neighbour", [](uint64_t* p) { p[97] = 1000000; }, 96, true},
+      {"equal lower neighbour, the lower bin is the line", [](uint64_t* p) { p[95] = 1000000; }, 95, true},
+      {"equal lower neighbour that is no peak", [](uint64_t* p) { p[95] = 1000000; p[94] = 1000000; }, 94, false},
+      {"larger bin at 253", [](uint64_t* p) { p[253] = 1u << 30; }, 96, true},
+      {"larger bin at 3", [](uint64_t* p) { p[3] = 1u << 30; }, 96, true},
+      {"larger bin at 252, next to a mask", [](uint64_t* p) { p[252] = 1u << 30; }, 252, false},
+      {"tie at 160, the lower bin kept", [](uint64_t* p) { p[160] = 1000000; }, 96, true},
+      {"tie at 40, the lower bin taken", [](uint64_t* p) { p[40] = 1000000; }, 40, true},
+      {"both neighbours zero", [](uint64_t* p) { p[97] = 0; p[95] = 0; }, 96, true},
+  };
+  for (const Edge& edge : edges) {
+    uint64_t p[256];
+    base(p);
+    edge.change(p);
+    BeatLine seen;
+    const BeatCtx got = beat_line(p, 8, &seen);
+    if (seen.bin != edge.bin || seen.line != edge.line || !same_ctx(got, ref_beat_line(p, 8)))
+      error("%s: bin %d line %d, expected %d %d", edge.what, seen.bin, seen.line, edge.bin, edge.line);
+  }
+  // a peak next to a masked bin forms no line: bin 66 at NUM_CH 8 has 64 .. 66 masked below it
+  {
+    uint64_t p[256];
+    for (int f = 0; f < 256; ++f) p[f] = 10;
+    p[68] = 1000000;
+    p[67] = 100;
+    p[69] = 100;
+    BeatLine seen;
+    beat_line(p, 8, &seen);
+    if (seen.bin != 68 || seen.line) error("peak three bins from a mask: bin %d line %d", seen.bin, seen.line);
+  }
+  std::printf("  %d lines taken, fq within %.3f of 1/64 bin, F within %.2e of the kernel\n", taken, worst_freq, worst_factor);
+  return errors == 0;
+}
+
+bool case_beat_sums() {
+  using i128 = __int128;
+  auto clamp = [](i128 v, bool* sat) {
+    const i128 hi = INT64_MAX;
+    const i128 lo = INT64_MIN;
+    if (v > hi || v < lo) *sat = true;
+    return static_cast<int64_t>(v > hi ? hi : (v < lo ? lo : v));
+  };
+  for (int trial = 0; trial < 20000; ++trial) {
+    Spectrum y = random_spectrum(trial < 100 ? 19778 : 1 + static_cast<int>(rng() % 19778));
+    BeatCtx ctx;
+    ctx.valid = trial % 50 != 0;
+    ctx.bin = 4 + static_cast<int>(rng() % 249);
+    const BeatBlock blk = beat_products(y, ctx);
+    if (blk.valid != ctx.valid) error("beat values without a context");
+    if (!blk.valid) continue;
+    const int64_t re = y.re[ctx.bin];
+    const int64_t im = y.im[ctx.bin];
+    const long double pre = static_cast<long double>(re) * re - static_cast<long double>(im) * im;
+    const long double pim = 2.0L * re * im;
+    const long double q = static_cast<long double>(re) * re + static_cast<long double>(im) * im;
+    if (blk.pre != pre || blk.pim != pim || blk.q != q) error("products of %ld %+ldj", static_cast<long>(re), static_cast<long>(im));
+    if (blk.tre != std::floor(pre * q / 65536.0L) || blk.tim != std::floor(pim * q / 65536.0L)) error("tre or tim");
+    if (q >= std::ldexp(1.0L, 30) || std::abs(pre) >= std::ldexp(1.0L, 30) || std::abs(pim) >= std::ldexp(1.0L, 30) ||
+        std::abs(static_cast<long double>(blk.tre)) >= std::ldexp(1.0L, 44))
+      error("products beyond their widths");
+
+    // one add at a random exponent step onto random sums
+    BeatSums acc;
+    const int shift = static_cast<int>(rng() % 64);
+    acc.pre = static_cast<int64_t>(rng()) >> shift;
+    acc.pim = static_cast<int64_t>(rng()) >> shift;
+    acc.q = static_cast<int64_t>(rng() >> 1) >> shift;
+    acc.tre = static_cast<int64_t>(rng()) >> shift;
+    acc.tim = static_cast<int64_t>(rng()) >> shift;
+    acc.n = trial % 7 == 0 ? 65535 : static_cast<uint32_t>(rng() % 65535);
+    const int de = static_cast<int>(rng() % 11) - 5;
+    BeatSums want = acc;
+    bool sat_want = false;
+    auto scaled = [](int64_t v, int k) {
+      return k >= 0 ? static_cast<i128>(v) * (i128{1} << k) : (static_cast<i128>(v) >> -k);
+    };
+    const bool adds = de >= -3 && de <= 3;
+    if (adds) {
+      want.pre = clamp(i128{acc.pre} + scaled(blk.pre, 2 * de), &sat_want);
+      want.pim = clamp(i128{acc.pim} + scaled(blk.pim, 2 * de), &sat_want);
+      want.q = clamp(i128{acc.q} + scaled(blk.q, 2 * de), &sat_want);
+      want.tre = clamp(i128{acc.tre} + scaled(blk.tre, 4 * de), &sat_want);
+      want.tim = clamp(i128{acc.tim} + scaled(blk.tim, 4 * de), &sat_want);
+      want.n = std::min<uint32_t>(65535, acc.n + 1);
+    }
+    bool sat = false;
+    const bool added = beat_add(acc, blk, de, &sat);
+    if (added != adds || sat != sat_want || acc.pre != want.pre || acc.pim != want.pim || acc.q != want.q ||
+        acc.tre != want.tre || acc.tim != want.tim || acc.n != want.n)
+      error("beat add at dE %d: added %d sat %d", de, added, sat);
+
+    // fold into epoch sums
+    BeatSums epoch;
+    epoch.pre = static_cast<int64_t>(rng());
+    epoch.q = static_cast<int64_t>(rng() >> 1);
+    epoch.n = static_cast<uint32_t>(rng() % 65536);
+    BeatSums fold_want = epoch;
+    bool fold_sat_want = false;
+    fold_want.pre = clamp(i128{epoch.pre} + acc.pre, &fold_sat_want);
+    fold_want.pim = clamp(i128{epoch.pim} + acc.pim, &fold_sat_want);
+    fold_want.q = clamp(i128{epoch.q} + acc.q, &fold_sat_want);
+    fold_want.tre = clamp(i128{epoch.tre} + acc.tre, &fold_sat_want);
+    fold_want.tim = clamp(i128{epoch.tim} + acc.tim, &fold_sat_want);
+    fold_want.n = std::min<uint32_t>(65535, epoch.n + acc.n);
+    bool fold_sat = false;
+    beat_fold(epoch, acc, &fold_sat);
+    if (fold_sat != fold_sat_want || epoch.pre != fold_want.pre || epoch.pim != fold_want.pim || epoch.q != fold_want.q ||
+        epoch.tre != fold_want.tre || epoch.tim != fold_want.tim || epoch.n != fold_want.n)
+      error("beat fold");
+  }
+  return errors == 0;
+}
+
+// the beat row against a double evaluation of z = (n sum t - sum p sum q) / (sum q)^2 with
+// sum t = 2^-16 sum p q, H = z F, and the row of the image at nu
+bool case_beat_row() {
+  double worst_z = 0;
+  double worst_h = 0;
+  int formed = 0;
+  for (int trial = 0; trial < 20000; ++trial) {
+    const int m = 4 << (trial % 3);
+    // sums of n blocks of a line of power q0 whose Y^2 carries a part z0 q0 that follows |Y|^2
+    const int n = trial < 20 ? (trial < 10 ? 0 : 1) : 2 + static_cast<int>(rng() % (trial % 5 == 0 ? 65534 : 300));
+    const double q0 = std::ldexp(uniform(1, 2), static_cast<int>(rng() % 36));
+    const cplx z0(uniform(-0.3, 0.3), uniform(-0.3, 0.3));
+    const double swing = uniform(0.01, 0.5);
+    long double sp_re = 0, sp_im = 0, sq = 0, st_re = 0, st_im = 0;
+    const int draws = std::min(n, 200);
+    for (int b = 0; b < draws; ++b) {
+      const double phase = uniform(0, 2 * kPi);
+      const double q = q0 * (1 + swing * std::cos(phase));
+      const cplx p = q0 * std::polar(0.8, 2 * phase) + z0 * (q - q0) * 1.0;
+      sp_re += p.real();
+      sp_im += p.imag();
+      sq += q;
+      st_re += p.real() * q / 65536.0;
+      st_im += p.imag() * q / 65536.0;
+    }
+    const long double scale = static_cast<long double>(n) / std::max(draws, 1);
+    BeatSums sums;
+    sums.n = static_cast<uint32_t>(n);
+    const long double lim = 9.2e18L;
+    auto fit = [&](long double v) { return static_cast<int64_t>(std::max(-lim, std::min(lim, v * scale))); };
+    sums.pre = fit(sp_re);
+    sums.pim = fit(sp_im);
+    sums.q = fit(sq);
+    sums.tre = fit(st_re);
+    sums.tim = fit(st_im);
+    BeatCtx ctx;
+    ctx.valid = trial % 97 != 0;
+    ctx.mode = 1 + static_cast<int>(rng() % (m / 2 - 1 > 0 ? m / 2 - 1 : 1));
+    ctx.mirror = rng() % 2 == 0;
+    ctx.bin = 4 + static_cast<int>(rng() % 249);
+    ctx.freq = 64 * ctx.bin + static_cast<int>(rng() % 65) - 32;
+    ctx.factor = 30000 + static_cast<int64_t>(rng() % 900000);
+    std::vector<ModeSums> modes(m / 2);
+    for (ModeSums& ms : modes) {
+      ms.ure = static_cast<int64_t>(rng()) >> 8;
+      ms.uim = static_cast<int64_t>(rng()) >> 8;
+      ms.vre = static_cast<int64_t>(rng()) >> 2;
+      ms.vim = static_cast<int64_t>(rng()) >> 2;
+      ms.s0 = static_cast<int64_t>(rng() >> (1 + rng() % 60));
+      ms.s1 = static_cast<int64_t>(rng()) >> 4;
+      ms.s2 = static_cast<int64_t>(rng() >> 1);
+    }
+    if (trial % 31 == 0) modes[ctx.mode - 1].s0 = -static_cast<int64_t>(rng() % 1000);
+    const std::vector<ModeSums> before = modes;
+    const BeatRow row = beat_row(sums, ctx, modes);
+    const ModeSums& k0 = before[ctx.mode - 1];
+    const bool want = ctx.valid && sums.n >= 2 && sums.q > 0 && k0.s0 > 0;
+    if (row.formed != want) {
+      error("row formed %d, expected %d (n %u, q %lld, S0 %lld)", row.formed, want, sums.n,
+            static_cast<long long>(sums.q), static_cast<long long>(k0.s0));
+      continue;
+    }
+    for (int k = 0; k < m / 2; ++k) {
+      const ModeSums& a = modes[k];
+      const ModeSums& b = before[k];
+      const bool same = a.ure == b.ure && a.uim == b.uim && a.vre == b.vre && a.vim == b.vim && a.s0 == b.s0 &&
+                        a.s1 == b.s1 && a.s2 == b.s2;
+      if (same != (!row.formed || k != ctx.mode - 1)) error("mode %d changed %d", k + 1, !same);
+    }
+    if (!row.formed) continue;
+    ++formed;
+
+    // z from the exact sums, with the error of the truncated operands of the specification
+    const long double bq = sums.q;
+    const long double cre = static_cast<long double>(n) * sums.tre * 65536.0L - static_cast<long double>(sums.pre) * bq;
+    const long double cim = static_cast<long double>(n) * sums.tim * 65536.0L - static_cast<long double>(sums.pim) * bq;
+    const int s = std::max(0, 63 - __builtin_clzll(static_cast<uint64_t>(sums.q)) - 29);
+    const long double unit = std::ldexp(1.0L, 2 * s);
+    const long double tmax = std::max(std::abs(static_cast<long double>(sums.tre)), std::abs(static_cast<long double>(sums.tim))) * 65536.0L / unit;
+    const long double et_unit = std::max(1.0L, tmax * std::ldexp(1.0L, -30));
+    const long double pmax = std::max({std::abs(static_cast<long double>(sums.pre)), std::abs(static_cast<long double>(sums.pim)), 1.0L});
+    const long double cov_err = (n * (et_unit + (s > 8 ? 1 : 0)) + bq / std::ldexp(1.0L, s) + pmax / std::ldexp(1.0L, s) + 1) * unit;
+    const long double zre = cre / (bq * bq);
+    const long double zim = cim / (bq * bq);
+    const long double zmax = std::max(std::abs(zre), std::abs(zim));
+    const long double tol_z = (cov_err / (bq * bq) + zmax * std::ldexp(1.0L, -21)) * std::ldexp(1.0L, 24) * 1.5L + 1.0L;
+    const double ez = static_cast<double>(std::max(std::abs(row.zre - std::ldexp(zre, 24)), std::abs(row.zim - std::ldexp(zim, 24))));
+    if (std::abs(std::ldexp(zre, 24)) < 2.1e9L && std::abs(std::ldexp(zim, 24)) < 2.1e9L) {
+      worst_z = std::max(worst_z, ez / static_cast<double>(tol_z));
+      if (ez > tol_z) error("z %lld %+lldj, double %.1Lf %+.1Lfj, tolerance %.1Lf", static_cast<long long>(row.zre),
+                            static_cast<long long>(row.zim), std::ldexp(zre, 24), std::ldexp(zim, 24), tol_z);
+    }
+
+    // H, nu and the seven terms from the integer z
+    const double hre = row.zre * static_cast<double>(ctx.factor) / 65536.0;
+    const double him = (ctx.mirror ? -1 : 1) * row.zim * static_cast<double>(ctx.factor) / 65536.0;
+    const double eh = std::max(std::abs(row.hre - std::clamp(hre, -2147483648.0, 2147483647.0)),
+                               std::abs(row.him - std::clamp(him, -2147483648.0, 2147483647.0)));
+    worst_h = std::max(worst_h, eh);
+    if (eh > 0.5 + 1e-9) error("H %lld %+lldj, from z %.1f %+.1fj", static_cast<long long>(row.hre),
+                                static_cast<long long>(row.him), hre, him);
+    const int nu = ctx.mirror ? ctx.freq : -ctx.freq;
+    if (row.nu != nu || row.mode != ctx.mode) error("row at nu %d mode %d", row.nu, row.mode);
+    const long double w = k0.s0;
+    const long double wrel = std::ldexp(1.0L, -29);
+    const long double hv_re = std::clamp(std::floor(static_cast<long double>(nu) * row.hre / 64.0L + 0.5L), -2147483648.0L, 2147483647.0L);
+    const long double hv_im = std::clamp(std::floor(static_cast<long double>(nu) * row.him / 64.0L + 0.5L), -2147483648.0L, 2147483647.0L);
+    const long double want_d[7] = {w * row.hre / std::ldexp(1.0L, 24), w * row.him / std::ldexp(1.0L, 24),
+                                   w * hv_re / std::ldexp(1.0L, 24),  w * hv_im / std::ldexp(1.0L, 24),
+                                   w,                                 w * nu / 64.0L,
+                                   w * nu * nu / 4096.0L};
+    const int64_t got_d[7] = {row.delta.ure, row.delta.uim, row.delta.vre, row.delta.vim,
+                              row.delta.s0,  row.delta.s1,  row.delta.s2};
+    const int64_t* got_sum[7] = {&modes[ctx.mode - 1].ure, &modes[ctx.mode - 1].uim, &modes[ctx.mode - 1].vre,
+                                 &modes[ctx.mode - 1].vim, &modes[ctx.mode - 1].s0,  &modes[ctx.mode - 1].s1,
+                                 &modes[ctx.mode - 1].s2};
+    const int64_t old_sum[7] = {k0.ure, k0.uim, k0.vre, k0.vim, k0.s0, k0.s1, k0.s2};
+    for (int i = 0; i < 7; ++i) {
+      const long double tol = std::abs(want_d[i]) * wrel + 1.0L;
+      const long double exact = std::clamp(want_d[i], -9.2233720368547758e18L, 9.2233720368547758e18L);
+      if (std::abs(got_d[i] - exact) > tol + std::abs(exact) * 1e-18L) error("row term %d %lld, double %.1Lf", i, static_cast<long long>(got_d[i]), want_d[i]);
+      const long double sum = std::clamp(static_cast<long double>(old_sum[i]) + want_d[i], -9.2233720368547758e18L, 9.2233720368547758e18L);
+      if (std::abs(*got_sum[i] - sum) > tol + std::abs(sum) * 1e-18L + 1024) error("sum %d after the row", i);
+    }
+  }
+  std::printf("  %d rows, z within %.3f of its tolerance, H within %.3f of z F\n", formed, worst_z, worst_h);
+  return errors == 0;
+}
+
+// end to end: blocks of a tone near an odd multiple of L / 2 with the image of its mirror at a
+// known H, the phase of the tone turning from block to block; the row's H must be that image
+bool case_beat_image() {
+  struct Case {
+    int m;
+    double f1;  // bins
+  };
+  const Case cases[] = {{8, 31.70}, {8, 32.50}, {8, 31.30}, {8, 159.72}, {8, 160.9}, {16, 15.70},
+                        {16, 48.52}, {16, 79.72}, {16, 111.1}, {4, 63.72}, {4, 192.4}, {8, 95.62}};
+  double worst = 0;
+  for (const Case& c : cases) {
+    const int spacing = kNb / c.m;
+    const int mult = static_cast<int>(std::floor(2 * c.f1 / spacing + 0.5));
+    const double e = 2 * c.f1 - mult * spacing;
+    const cplx h = std::polar(uniform(0.004, 0.03), uniform(0, 2 * kPi));
+    const int blocks = 96;
+    uint64_t p[256] = {};
+    std::vector<Spectrum> ys;
+    for (int b = 0; b < blocks; ++b) {
+      const double phase = 2 * kPi * (b + 0.37) / blocks;
+      const cplx a = std::polar(1500.0, phase);
+      int32_t s[kNb];
+      for (int n = 0; n < kNb; ++n) {
+        const cplx tone = a * std::polar(1.0, 2 * kPi * c.f1 * n / kNb);
+        const cplx image = h * std::conj(a) * std::polar(1.0, 2 * kPi * (c.f1 - e) * n / kNb);
+        s[n] = clip13(2.0 * (tone + image).real() + uniform(-0.5, 0.5));
+      }
+      ys.push_back(transform(s));
+      power_add(p, ys.back());
+    }
+    BeatLine seen;
+    const BeatCtx ctx = beat_line(p, c.m, &seen);
+    if (!ctx.valid) {
+      error("NUM_CH %d f1 %.2f: no beat line (bin %d line %d m %d e %d)", c.m, c.f1, seen.bin, seen.line,
+            seen.multiple, seen.offset);
+      continue;
+    }
+    BeatSums sums;
+    bool er_set = false;
+    int er = 0;
+    bool sat = false;
+    for (const Spectrum& y : ys) {
+      if (!er_set) {
+        er = y.exp;
+        er_set = true;
+      }
+      beat_add(sums, beat_products(y, ctx), y.exp - er, &sat);
+    }
+    std::vector<ModeSums> modes(c.m / 2);
+    modes[ctx.mode - 1].s0 = int64_t{1} << 40;
+    const BeatRow row = beat_row(sums, ctx, modes);
+    const cplx want = ctx.mirror ? std::conj(h) : h;
+    const cplx got(std::ldexp(static_cast<double>(row.hre), -24), std::ldexp(static_cast<double>(row.him), -24));
+    const double err = std::abs(got - want) / std::abs(h);
+    worst = std::max(worst, err);
+    std::printf("  NUM_CH %d f1 %.2f: mode %d%s, e %.2f bins, |H| %.4f, error %.1f%%, blocks %u\n", c.m, c.f1,
+                ctx.mode, ctx.mirror ? " mirrored" : "", e, std::abs(h), 100 * err, sums.n);
+    if (!row.formed || sat || err > 0.08) error("NUM_CH %d f1 %.2f: H off by %.1f%%", c.m, c.f1, 100 * err);
+    const int nu = ctx.mirror ? ctx.freq : -ctx.freq;
+    if (ctx.mode != (ctx.mirror ? c.m - mult : mult) || row.nu != nu || std::abs(std::abs(nu) / 64.0 - c.f1) > 0.02)
+      error("NUM_CH %d f1 %.2f: mode %d nu %d", c.m, c.f1, ctx.mode, row.nu);
+  }
+  std::printf("  worst image error %.1f%%\n", 100 * worst);
+  return errors == 0;
+}
+
 
 // control of the spectral path on a scripted stream of word slots
 
@@ -885,20 +1395,14 @@ uint64_t mix(uint64_t x) {
   return x ^ (x >> 31);
 }
 
-// the sample of one lane of one slot, a function of the slot so that a block can be rebuilt
-int32_t sample_at(uint64_t slot, int lane) {
-  const double t = static_cast<double>(slot * 16 + lane);
-  const double v = 1500.0 * std::cos(2 * kPi * 0.31 * t) +
-                   700.0 * std::cos(2 * kPi * 0.137 * t + 1.0) +
-                   static_cast<double>(static_cast<int>(mix(slot * 16 + lane) % 201) - 100);
-  return clip13(v);
-}
-
 // slots count from the first window start; windows start at multiples of window_len
 struct Script {
   int num_ch = 8;
+  double tone = 0.0;  // a lone tone in cycles per sample instead of the two-tone signal
+  bool tone_steps = false;  // the lone tone 30 dB down in every other stretch of 20,480 slots
   uint64_t window_len = 8192;
   uint64_t verdict_delay = 300;
+  bool verdict_after_pass = false;  // in the slot after the pass of the capture before the window
   uint64_t qual_delay = 40;  // block verdict after the block's last slot
   int est_log2 = 3;
   int cold_log2 = 3;
@@ -915,6 +1419,43 @@ struct Script {
 
 uint64_t qual_len(const Script& sc) { return 16 * static_cast<uint64_t>(sc.num_ch); }
 
+// the sample of one lane of one slot, a function of the slot so that a block can be rebuilt
+int32_t sample_at(const Script& sc, uint64_t slot, int lane) {
+  const double t = static_cast<double>(slot * 16 + lane);
+  const double noise = static_cast<double>(static_cast<int>(mix(slot * 16 + lane) % 201) - 100);
+  if (sc.tone > 0) {
+    const double amplitude = sc.tone_steps && slot / 20480 % 2 == 1 ? 95.0 : 3000.0;
+    return clip13(amplitude * std::cos(2 * kPi * sc.tone * t + 0.4) + noise);
+  }
+  const double v = 1500.0 * std::cos(2 * kPi * 0.31 * t) +
+                   700.0 * std::cos(2 * kPi * 0.137 * t + 1.0) + noise;
+  return clip13(v);
+}
+
+// capture slot of a period: a 16-bit Galois LFSR with taps 0xB400, 1 in period 0 and eight
+// steps per period, picks 512 + 8 r, moved back to stay in its qualifier block
+uint64_t spec_capture(uint64_t period, int num_ch) {
+  static std::vector<uint16_t> states(1, 1);
+  while (states.size() <= period) {
+    uint16_t lf = states.back();
+    for (int i = 0; i < 8; ++i) lf = static_cast<uint16_t>((lf >> 1) ^ (lf & 1 ? 0xB400 : 0));
+    states.push_back(lf);
+  }
+  const uint64_t a = 512 + 8 * (states[period] % 32);
+  const uint64_t qual = 16 * static_cast<uint64_t>(num_ch);
+  const uint64_t top = a / qual * qual + qual - 32;
+  return 1024 * period + (a < top ? a : top);
+}
+
+// T_pass as the specification tabulates it
+uint64_t spec_pass_slots(int num_ch) { return num_ch == 4 ? 503 : num_ch == 8 ? 483 : 443; }
+
+// the verdict on the window before the one starting in slot start
+uint64_t verdict_delay(const Script& sc, uint64_t start) {
+  if (!sc.verdict_after_pass) return sc.verdict_delay;
+  return spec_capture(start / 1024 - 1, sc.num_ch) + 1024 + spec_pass_slots(sc.num_ch) - start;
+}
+
 bool bad_word(const Script& sc, uint64_t t) {
   return t == sc.reject_slot || t == sc.bypass_slot || t == sc.ovr_slot || t / 8 == sc.quiet_sub;
 }
@@ -930,13 +1471,13 @@ tic::StatsEvent word_at(const Script& sc, uint64_t t) {
   e.quiet = t / 8 == sc.quiet_sub;
   e.bypass = t == sc.bypass_slot;
   e.ovr = t == sc.ovr_slot ? 0x0100 : 0;
-  for (int l = 0; l < 16; ++l) e.s[l] = static_cast<int16_t>(sample_at(t, l));
+  for (int l = 0; l < 16; ++l) e.s[l] = static_cast<int16_t>(sample_at(sc, t, l));
   return e;
 }
 
-void block_at(uint64_t capture, int32_t s[kNb]) {
+void block_at(const Script& sc, uint64_t capture, int32_t s[kNb]) {
   for (int w = 0; w < 32; ++w) {
-    for (int l = 0; l < 16; ++l) s[w * 16 + l] = sample_at(capture + w, l);
+    for (int l = 0; l < 16; ++l) s[w * 16 + l] = sample_at(sc, capture + w, l);
   }
 }
 
@@ -965,7 +1506,7 @@ std::vector<Verdict> run_path(const Script& sc, uint64_t slots, tic::SpectralPat
       b.pass = b.block != sc.blind_block;
       sp.push(b);
     }
-    if (t > sc.window_len && t % sc.window_len == sc.verdict_delay) {
+    if (t > sc.window_len && t % sc.window_len == verdict_delay(sc, t / sc.window_len * sc.window_len)) {
       const uint64_t judged = t / sc.window_len - 1;
       const bool eligible = judged != sc.ineligible_window;
       const bool cold = ends >= 1 && ends <= sc.cold_verdicts;
@@ -979,15 +1520,13 @@ std::vector<Verdict> run_path(const Script& sc, uint64_t slots, tic::SpectralPat
   return out;
 }
 
-// timeline of the specification: a capture every 1,024 slots at 512, its pass one period
-// later, its completion 2,112 slots after the capture
+// timeline of the specification: a capture in every period of 1,024 slots, its pass 1,024
+// slots after it, its completion 2,112 slots after it
 constexpr uint64_t kPeriod = 1024;
 constexpr uint64_t kCompletion = 2112;
 
-// T_pass and T_form as the specification tabulates them
-uint64_t spec_pass_slots(int num_ch) { return num_ch == 4 ? 503 : num_ch == 8 ? 483 : 443; }
-
-uint64_t spec_form_slots(int num_ch) { return num_ch == 4 ? 1368 : num_ch == 8 ? 1292 : 1188; }
+// T_form as the specification tabulates it
+uint64_t spec_form_slots(int num_ch) { return num_ch == 4 ? 1416 : num_ch == 8 ? 1340 : 1236; }
 
 // independent bookkeeping of the same script from the timeline and epoch rules
 bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
@@ -1009,7 +1548,7 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
   if (ends.size() < 3) error("only %zu epoch ends", ends.size());
   if (sp.form_records.size() < ends.size() - 1) error("%zu formings for %zu epoch ends", sp.form_records.size(), ends.size());
 
-  // every capture slot from 512 on, except from an epoch end until its weights are formed
+  // the capture slot of every period, except from an epoch end until its weights are formed
   auto blocked = [&](uint64_t t) {
     for (size_t i = 0; i < ends.size(); ++i) {
       const uint64_t end = i < sp.form_records.size() ? sp.form_records[i].end : UINT64_MAX;
@@ -1030,7 +1569,8 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
   }
 
   size_t next = 0;
-  for (uint64_t c = 512; c + kCompletion < slots; c += kPeriod) {
+  for (uint64_t period = 0; spec_capture(period, sc.num_ch) + kCompletion < slots; ++period) {
+    const uint64_t c = spec_capture(period, sc.num_ch);
     if (blocked(c)) continue;
     if (next >= sp.records.size() || sp.records[next].capture != c) {
       error("no block captured at %llu", static_cast<unsigned long long>(c));
@@ -1042,7 +1582,7 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
     for (uint64_t t = c; t < c + 32; ++t) bad |= bad_word(sc, t);
     const bool blind = c / qual_len(sc) == sc.blind_block;
     bool gap = false;
-    for (const Verdict& v : verdicts) gap |= b.completion >= v.slot - sc.verdict_delay && b.completion <= v.slot;
+    for (const Verdict& v : verdicts) gap |= b.completion >= v.slot / W * W && b.completion <= v.slot;
     const uint64_t restart = sc.restart_window * W;
     const bool restarted = sc.restart_window != UINT64_MAX && restart > c && restart <= b.completion;
     bool epoch = false;
@@ -1059,15 +1599,21 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
   for (const Rec& b : sp.records) drops += b.drops != 0;
   if (sp.dropped() != drops) error("EST_DROP %u, %u dropped blocks", sp.dropped(), drops);
 
-  // P and the weights of every forming, from the blocks whose pass started before it
+  // P, the weights and the beat context of every forming, from the blocks whose pass started
+  // before it
   uint64_t p[256] = {};
   size_t form = 0;
   std::vector<std::vector<uint16_t>> weights;
+  std::vector<BeatCtx> contexts;
   std::vector<uint64_t> in_force;
   auto close_forming = [&]() {
     uint16_t r[256];
     form_weights(p, sc.num_ch, kFloorLog2, r);
     weights.emplace_back(r, r + 256);
+    contexts.push_back(ref_beat_line(p, sc.num_ch));
+    if (!same_ctx(contexts.back(), sp.form_records[form].ctx))
+      error("forming %zu: beat context %d bin %d, expected %d bin %d", form, sp.form_records[form].ctx.valid,
+            sp.form_records[form].ctx.bin, contexts.back().valid, contexts.back().bin);
     in_force.push_back(sp.form_records[form].end);
     for (int f = 0; f < 256; ++f) {
       if (sp.form_records[form].r[f] != r[f]) {
@@ -1083,7 +1629,7 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
     while (form < sp.form_records.size() && sp.form_records[form].start <= ps) close_forming();
     if (!b.p_added) continue;
     int32_t s[kNb];
-    block_at(b.capture, s);
+    block_at(sc, b.capture, s);
     power_add(p, transform(s));
   }
 
@@ -1100,6 +1646,29 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
   }
   if (before < 16 || at_previous >= 16) error("first epoch ends with %u blocks in P, %u at the verdict before", before, at_previous);
 
+  // beat values of every block whose pass ran, from the context in force at the pass
+  for (const Rec& b : sp.records) {
+    bool want = false;
+    for (size_t i = 0; i < contexts.size(); ++i)
+      if (b.pass_run && in_force[i] <= b.capture + kPeriod) want = contexts[i].valid;
+    if (b.beat != want) error("block %llu: beat values %d, expected %d", static_cast<unsigned long long>(b.capture), b.beat, want);
+  }
+
+  // beat sums at the reference exponent, kept as exact integers
+  struct RefBeat {
+    long double v[5] = {0, 0, 0, 0, 0};
+    uint32_t n = 0;
+  };
+  const long double top = std::ldexp(1.0L, 63);
+  auto sat64 = [&](long double x) { return x >= top ? top - 1 : (x < -top ? -top : x); };
+  RefBeat beat_window;
+  RefBeat beat_epoch;
+  bool er_set = false;
+  int er = 0;
+  auto beat_same = [](const RefBeat& a, const BeatSums& b) {
+    return a.v[0] == b.pre && a.v[1] == b.pim && a.v[2] == b.q && a.v[3] == b.tre && a.v[4] == b.tim && a.n == b.n;
+  };
+
   // epoch sums at every verdict after the first epoch end
   std::vector<ModeSums> epoch(modes, ModeSums{});
   std::vector<ModeSums> window(modes, ModeSums{});
@@ -1115,7 +1684,7 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
       const Rec& b = sp.records[rec++];
       if (!b.folded) continue;
       int32_t s[kNb];
-      block_at(b.capture, s);
+      block_at(sc, b.capture, s);
       const Spectrum y = transform(s);
       const uint64_t ps = b.capture + kPeriod;
       size_t wi = weights.size();
@@ -1136,6 +1705,28 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
         window[k].s2 = fold(window[k].s2, bs[k].s2, y.exp, &sat);
       }
       ++wcount;
+
+      const BeatCtx& ctx = contexts[wi];
+      if (!ctx.valid) continue;
+      if (!er_set) {
+        er = y.exp;
+        er_set = true;
+      }
+      const int de = y.exp - er;
+      const bool adds = std::abs(de) <= 3;
+      if (b.beat_added != adds) error("block %llu: beat added %d at dE %d", static_cast<unsigned long long>(b.capture), b.beat_added, de);
+      if (!adds) continue;
+      const long double re = y.re[ctx.bin];
+      const long double im = y.im[ctx.bin];
+      const long double pre = re * re - im * im;
+      const long double pim = 2 * re * im;
+      const long double q = re * re + im * im;
+      const long double terms[5] = {pre, pim, q, std::floor(pre * q / 65536), std::floor(pim * q / 65536)};
+      for (int i = 0; i < 5; ++i) {
+        const long double scale = std::ldexp(1.0L, (i < 3 ? 2 : 4) * de);
+        beat_window.v[i] = sat64(beat_window.v[i] + std::floor(terms[i] * scale));
+      }
+      beat_window.n = std::min<uint32_t>(65535, beat_window.n + 1);
     }
   };
   uint64_t previous = 0;
@@ -1147,17 +1738,22 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
       epoch.assign(modes, ModeSums{});
       wcount = 0;
       count = 0;
+      beat_window = RefBeat();
+      beat_epoch = RefBeat();
+      er_set = false;
     }
     fold_until(v.slot);
     previous = v.slot;
     if (v.slot <= ends[0]) {
       window.assign(modes, ModeSums{});
       wcount = 0;
+      beat_window = RefBeat();
       continue;
     }
     if (clear_next) {
       epoch.assign(modes, ModeSums{});
       count = 0;
+      beat_epoch = RefBeat();
       clear_next = false;
     }
     if (v.eligible) {
@@ -1171,9 +1767,12 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
         epoch[k].s2 = add_sat(epoch[k].s2, window[k].s2, &sat);
       }
       count += wcount;
+      for (int i = 0; i < 5; ++i) beat_epoch.v[i] = sat64(beat_epoch.v[i] + beat_window.v[i]);
+      beat_epoch.n = std::min<uint32_t>(65535, beat_epoch.n + beat_window.n);
     }
     window.assign(modes, ModeSums{});
     wcount = 0;
+    beat_window = RefBeat();
     const uint64_t need = uint64_t{1} << (v.cold ? sc.cold_log2 : sc.est_log2);
     const bool end = v.eligible && count >= need;
     if (end != v.ends) error("verdict at %llu: epoch end %d, expected %d", static_cast<unsigned long long>(v.slot), v.ends, end);
@@ -1192,25 +1791,47 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
           a.s1 != b.s1 || a.s2 != b.s2)
         error("verdict at %llu: epoch sums of mode %d differ", static_cast<unsigned long long>(v.slot), k + 1);
     }
+    if (!beat_same(beat_epoch, r->beat) || r->er_set != er_set || (er_set && r->er != er))
+      error("verdict at %llu: beat sums of %u blocks at Er %d (set %d), expected %u at %d (set %d)",
+            static_cast<unsigned long long>(v.slot), r->beat.n, r->er, r->er_set, beat_epoch.n, er, er_set);
     ++checked;
-    if (end) clear_next = true;
+    if (end) {
+      clear_next = true;
+      er_set = false;
+    }
   }
   if (checked < 4) error("only %d verdicts after the first epoch end were checked", checked);
   return errors == 0;
 }
 
-bool path_case(const Script& sc, uint64_t slots, const char* what) {
+struct PathCounts {
+  uint32_t lines = 0;        // formings with a valid beat context
+  uint32_t beat_added = 0;   // folded blocks whose beat values entered the sums
+  uint32_t beat_skipped = 0; // folded blocks with beat values at |dE| > 3
+  uint32_t beat_epochs = 0;  // epoch ends with at least two beat blocks
+};
+
+PathCounts path_case(const Script& sc, uint64_t slots, const char* what) {
   tic::SpectralPath sp(sc.num_ch);
   sp.keep_records = true;
   const std::vector<Verdict> verdicts = run_path(sc, slots, sp);
   check_path(sc, slots, sp, verdicts);
   int ends = 0;
   for (const Verdict& v : verdicts) ends += v.ends;
+  PathCounts n;
   uint32_t folded = 0;
-  for (const auto& b : sp.records) folded += b.folded;
-  std::printf("  %s: %zu blocks, %u folded, %u dropped, %d epoch ends, %zu formings\n", what,
-              sp.records.size(), folded, sp.dropped(), ends, sp.form_records.size());
-  return errors == 0;
+  for (const auto& b : sp.records) {
+    folded += b.folded;
+    n.beat_added += b.beat_added;
+    n.beat_skipped += b.folded && b.beat && !b.beat_added;
+  }
+  for (const auto& f : sp.form_records) n.lines += f.ctx.valid;
+  for (const auto& v : sp.verdict_records) n.beat_epochs += v.epoch_end && v.beat.n >= 2;
+  std::printf("  %s: %zu blocks, %u folded, %u dropped, %d epoch ends, %zu formings, %u lines, %u beat blocks, "
+              "%u beyond the exponent range, %u epochs with a row\n",
+              what, sp.records.size(), folded, sp.dropped(), ends, sp.form_records.size(), n.lines, n.beat_added,
+              n.beat_skipped, n.beat_epochs);
+  return n;
 }
 
 bool case_path_plain() {
@@ -1220,37 +1841,125 @@ bool case_path_plain() {
     sc.num_ch = m;
     char what[32];
     std::snprintf(what, sizeof what, "NUM_CH %d", m);
-    ok &= path_case(sc, 400000, what);
+    path_case(sc, 400000, what);
   }
-  return ok;
+  return ok && errors == 0;
 }
 
 bool case_path_drops() {
   Script sc;
-  sc.reject_slot = 3 * 2048 + 512 + 17;
-  sc.tone_slot = 13 * 2048 + 512 + 6;
-  sc.bypass_slot = 24 * 2048 + 512 + 31;
-  sc.ovr_slot = 30 * 2048 + 512;
-  sc.blind_block = (5 * 2048 + 512) / qual_len(sc);
+  sc.reject_slot = spec_capture(6, sc.num_ch) + 17;
+  sc.tone_slot = spec_capture(26, sc.num_ch) + 6;
+  sc.bypass_slot = spec_capture(48, sc.num_ch) + 31;
+  sc.ovr_slot = spec_capture(60, sc.num_ch);
+  sc.blind_block = spec_capture(10, sc.num_ch) / qual_len(sc);
   sc.ineligible_window = 9;
   sc.restart_window = 17;
   sc.cold_verdicts = 6;
   sc.cold_log2 = 2;
-  return path_case(sc, 400000, "drops");
+  path_case(sc, 400000, "drops");
+  return errors == 0;
+}
+
+// capture slots of the LFSR: one per period in 512 to 760, on a sub-block, inside one qualifier
+// block, 776 to 1,272 slots apart, every offset reached, and the LFSR of maximal length
+bool case_capture_offsets() {
+  uint16_t lf = 1;
+  uint32_t length = 0;
+  do {
+    lf = static_cast<uint16_t>((lf >> 1) ^ (lf & 1 ? 0xB400 : 0));
+    ++length;
+  } while (lf != 1 && length < 70000);
+  if (length != 65535) error("LFSR period %u", length);
+  for (int m : {4, 8, 16}) {
+    const uint64_t qual = 16 * static_cast<uint64_t>(m);
+    bool seen[32] = {};
+    uint64_t gap_lo = UINT64_MAX;
+    uint64_t gap_hi = 0;
+    tic::SpectralPath sp(m);
+    for (uint64_t period = 0; period < 4096; ++period) {
+      const uint64_t c = spec_capture(period, m);
+      const uint64_t o = c - 1024 * period;
+      if (o < 512 || o > 760 || o % 8 != 0 || c / qual != (c + 31) / qual)
+        error("NUM_CH %d period %llu: capture slot %llu", m, static_cast<unsigned long long>(period),
+              static_cast<unsigned long long>(o));
+      seen[(o - 512) / 8] = true;
+      if (period > 0) {
+        const uint64_t gap = c - spec_capture(period - 1, m);
+        gap_lo = std::min(gap_lo, gap);
+        gap_hi = std::max(gap_hi, gap);
+      }
+      // the path's own slot of the period, worked off to the period's first slot
+      tic::StatsEvent e;
+      e.wstart = period == 0;
+      e.valid = true;
+      e.accepted = true;
+      if (period == 0) sp.push(e);
+      if (sp.capture_slot() != o && period < 64)
+        error("NUM_CH %d period %llu: path captures at %llu, expected %llu", m, static_cast<unsigned long long>(period),
+              static_cast<unsigned long long>(sp.capture_slot()), static_cast<unsigned long long>(o));
+      if (period < 64) {
+        for (int w = 0; w < 1024; ++w) {
+          e.wstart = false;
+          sp.push(e);
+        }
+        sp.advance(1024 * (period + 1) + 1);
+      }
+    }
+    int reached = 0;
+    for (bool b : seen) reached += b;
+    // slots 512 to 736 on sub-blocks that leave room for 32 words in their qualifier block
+    const int expect = m == 4 ? 20 : m == 8 ? 26 : 29;
+    if (gap_lo < 776 || gap_hi > 1272 || reached != expect)
+      error("NUM_CH %d: captures %llu to %llu apart, %d offsets", m, static_cast<unsigned long long>(gap_lo),
+            static_cast<unsigned long long>(gap_hi), reached);
+    std::printf("  NUM_CH %d: captures %llu to %llu slots apart, %d capture slots\n", m,
+                static_cast<unsigned long long>(gap_lo), static_cast<unsigned long long>(gap_hi), reached);
+  }
+  return errors == 0;
+}
+
+// a lone tone near an odd multiple of fs / (2 NUM_CH) forms a beat line at every forming, and
+// its blocks enter the beat sums at the reference exponent; in the stepped script a tone 30 dB
+// down in every other stretch leaves blocks beyond the exponent range
+bool case_path_beat() {
+  struct Beat {
+    int num_ch;
+    double tone;
+    bool steps;
+  };
+  const Beat cases[] = {{8, 0.06192, false}, {8, 0.31196, false}, {16, 0.15569, false},
+                        {4, 0.12442, false}, {8, 0.18854, true}};
+  for (const Beat& c : cases) {
+    Script sc;
+    sc.num_ch = c.num_ch;
+    sc.tone = c.tone;
+    sc.tone_steps = c.steps;
+    sc.restart_window = 29;
+    sc.ineligible_window = 11;
+    char what[64];
+    std::snprintf(what, sizeof what, "NUM_CH %d tone %.5f%s", c.num_ch, c.tone, c.steps ? " stepped" : "");
+    const PathCounts n = path_case(sc, 400000, what);
+    if (n.lines < 10 || n.beat_added < 100 || n.beat_epochs < 10)
+      error("%s: %u lines, %u beat blocks, %u epochs with a row", what, n.lines, n.beat_added, n.beat_epochs);
+    if (c.steps && n.beat_skipped == 0) error("%s: no block beyond the exponent range", what);
+  }
+  return errors == 0;
 }
 
 // a quiet sub-block inside a capture drops it as gated and keeps it out of P, one just
 // before a capture drops nothing
 bool case_path_quiet_sub() {
   bool ok = true;
-  for (uint64_t sub : {(7 * 2048 + 512) / 8 + 2, (7 * 2048 + 512) / 8 - 1}) {
+  const uint64_t capture = spec_capture(14, 8);
+  for (uint64_t sub : {capture / 8 + 2, capture / 8 - 1}) {
     Script sc;
     sc.quiet_sub = sub;
     tic::SpectralPath sp(sc.num_ch);
     sp.keep_records = true;
     const std::vector<Verdict> verdicts = run_path(sc, 200000, sp);
     ok &= check_path(sc, 200000, sp, verdicts);
-    const bool inside = sub * 8 >= 7 * 2048 + 512;
+    const bool inside = sub * 8 >= capture;
     const uint64_t want = inside ? 1 : 0;
     if (sp.gate_cause[3] != want || sp.drop_reason[tic::SpectralPath::kDropGated] != want) {
       error("quiet sub-block %llu: %llu quiet drops, %llu gated, expected %llu",
@@ -1259,8 +1968,8 @@ bool case_path_quiet_sub() {
             static_cast<unsigned long long>(want));
       ok = false;
     }
-    std::printf("  sub-block %s the capture at %d: %llu dropped as quiet\n",
-                inside ? "inside" : "before", 7 * 2048 + 512,
+    std::printf("  sub-block %s the capture at %llu: %llu dropped as quiet\n",
+                inside ? "inside" : "before", static_cast<unsigned long long>(capture),
                 static_cast<unsigned long long>(sp.gate_cause[3]));
   }
   return ok && errors == 0;
@@ -1277,9 +1986,9 @@ bool case_path_short_windows() {
     sc.est_log2 = 4;
     char what[48];
     std::snprintf(what, sizeof what, "windows of %llu slots", static_cast<unsigned long long>(sc.window_len));
-    ok &= path_case(sc, 300000, what);
+    path_case(sc, 300000, what);
   }
-  return ok;
+  return ok && errors == 0;
 }
 
 // verdicts late enough in the window that a pass runs at every epoch end, so forming waits
@@ -1314,7 +2023,7 @@ bool case_path_verdict_at_pass_end() {
   for (int m : {4, 8, 16}) {
     Script sc;
     sc.num_ch = m;
-    sc.verdict_delay = 512 + spec_pass_slots(m);
+    sc.verdict_after_pass = true;
     tic::SpectralPath sp(sc.num_ch);
     sp.keep_records = true;
     const std::vector<Verdict> verdicts = run_path(sc, 200000, sp);
@@ -1354,9 +2063,16 @@ int main(int argc, char** argv) {
       {"recover_ch4", case_recover_4},
       {"recover_ch8", case_recover_8},
       {"recover_ch16", case_recover_16},
+      {"beat_tables", case_beat_tables},
+      {"beat_line", case_beat_line},
+      {"beat_sums", case_beat_sums},
+      {"beat_row", case_beat_row},
+      {"beat_image", case_beat_image},
+      {"capture_offsets", case_capture_offsets},
       {"path_plain", case_path_plain},
       {"path_drops", case_path_drops},
       {"path_quiet_sub", case_path_quiet_sub},
+      {"path_beat", case_path_beat},
       {"path_short_windows", case_path_short_windows},
       {"path_pass_at_epoch_end", case_path_pass_at_epoch_end},
       {"path_verdict_at_pass_end", case_path_verdict_at_pass_end},
