@@ -58,29 +58,41 @@ alternating sums with the specification's, read from its accumulators.
 
 The spectral path has a bit-exact model of its own
 (``dv/model/tic_model_spectral.cpp``: the transform, the cross-spectral sums,
-``P``, the weights and the mode solve), written from :doc:`estimator`, and the
-control of captures, drops and epochs is modelled word slot by word slot in
-``dv/model/tic_model_est.cpp``. The control model places every block on the
-timeline of :doc:`estimator`: a capture every 1,024 word slots, the pass 1,024
-slots after the capture, completion at 2,112, and the pass and weight forming
-lengths ``T_pass`` and ``T_form`` from the formulas in NUM_CH. ``dv/model-check``
-checks the model against a double-precision FFT and solve, against the bounds
-of the specification and against separate bookkeeping of the control rules,
-which takes ``T_pass`` and ``T_form`` from the values tabulated in
-:doc:`estimator` rather than from the formulas. Its ``path_pass_at_epoch_end``
+``P``, the weights, the beat line, products, sums and row, and the mode
+solve), written from :doc:`estimator`, and the control of captures, drops and
+epochs is modelled word slot by word slot in ``dv/model/tic_model_est.cpp``.
+The control model places every block on the timeline of :doc:`estimator`: a
+capture at the LFSR's capture slot of every period of 1,024 word slots, the
+pass 1,024 slots after the capture, completion at 2,112, and the pass and
+weight forming lengths ``T_pass`` and ``T_form`` from the formulas in NUM_CH.
+The model computes the beat tables from its own window table.
+``dv/model-check`` checks the model against a double-precision FFT and solve,
+against the bounds of the specification and against separate bookkeeping of
+the control rules, which takes ``T_pass`` and ``T_form`` from the values
+tabulated in :doc:`estimator` rather than from the formulas. It compares the
+beat tables with ``rtl/tic_est_tables_pkg.sv``, the beat line with a second
+implementation that reads the package's tables, and the beat row with a
+double-precision evaluation, and it recovers a known image from blocks of a
+tone near an odd multiple of ``fs / (2 NUM_CH)`` through the transform, the
+line and the row to within 1.3% (8% allowed). Its ``path_pass_at_epoch_end``
 case gives verdicts late in the window, so that a pass runs at every epoch end
 and forming has to wait for it, and ``path_verdict_at_pass_end`` puts every
 verdict in the slot ``1,024 + T_pass`` of a block, which must count that
-block in ``P``. Neither happens at the top level, where verdicts come at most
-307 slots into a window and passes run from 512 to at most 1,014 slots after
-a multiple of 1,024.
+block in ``P``. At the top level a verdict comes ``18 NUM_CH + 19`` slots
+into a window, so a pass runs at it only after a late capture slot in the
+period before (above 612 at NUM_CH 4 and above 704 at NUM_CH 8, never at
+NUM_CH 16), and a verdict falls in the slot ``1,024 + T_pass`` of a block
+only at NUM_CH 8, after a capture at slot 704.
 
 ``dv/modelrun/closed_loop`` runs the converter model, the transaction-level
 model and the estimation model together as a bit-exact closed loop without the
 RTL, and measures the spurs with ``spur.py`` like the perf tests.
 ``make -C dv/modelrun uc2`` runs it on the noise bands of ``est_grid_wide``,
 ``est_grid_fs16`` and ``est_grid_fs64`` at the default build with the register
-reset values (``SEED`` and extra options in ``ARGS``), two bands at a time. Its
+reset values (``SEED`` and extra options in ``ARGS``), two bands at a time.
+``make -C dv/modelrun odd`` (``CFG=large`` for the largest build, ``SEEDS``
+seeds) runs the tones of ``est_odd_multiple_tones`` on 16,384 output samples.
+Its
 converter draws differ from those of the perf tests, so its figures preview
 theirs and do not replace them. Each estimator unit has a
 testbench that compares it with that model:
@@ -216,6 +228,9 @@ builds a test is restricted to; the other tests run in all three.
    * - spectral estimator
      - ``est_exact_tones`` (perf)
      - default, largest
+   * - spectral estimator
+     - ``est_odd_multiple_tones``
+     - default, largest
    * - convergence
      - ``converge_tone_sweep``, ``converge_drop``, ``converge_noise_cold``,
        ``converge_noise_cold_sched``, ``converge_noise_bands``,
@@ -280,6 +295,15 @@ meet -72 dBFS after 2^24 samples, as in ``est_grid_tones``. At NUM_CH 4 a
 drawn tone inside the blind band of an odd multiple of fs/8 is a blind input.
 It runs after the warm-up of ``hold_all`` and under the same coefficient
 limits and recovery rule, and the test fails when no draw falls inside one.
+
+``est_odd_multiple_tones`` runs the failing use case 2 inputs near an odd
+multiple of ``fs / (2 NUM_CH)`` as they are given, without moving them to an
+odd bin: 0.06192, 0.06347, 0.18854, 0.31194, 0.31196 and 0.188309 fs at
+NUM_CH 8, and 0.03067, 0.03222, 0.09479, 0.15569 and 0.15571 fs at NUM_CH 16.
+Each is a cold start with CTRL written to 0x72 and the other registers at
+their reset values, and the spurs of the last 16,384 of the 2^24 samples must
+be below -72 dBFS. It takes about 100 s at the default build and 135 s at the
+largest.
 
 Features and tests
 ------------------
@@ -359,7 +383,8 @@ requirements.
    * - reset while a swap is pending
      - ``reset_apply_pending``, ``reset_discards_result``
    * - use case 2, convergence from cold
-     - ``converge_tone`` (default build), the convergence group and
+     - ``converge_tone`` (default build), ``est_odd_multiple_tones`` (default
+       and largest builds), the convergence group and
        ``est_near_shared_tones`` (perf)
    * - use case 3, drift
      - ``drift``, ``drift_noise_wide``, ``drift_noise_fs16`` (perf)

@@ -142,8 +142,10 @@ void two_tone_case(Tb& tb, double f1, double f2, const char* group) {
   converge_and_probe(tb, adc, {f1, f2}, group, input);
 }
 
-// a tone case: cold start within 2^24 aggregate samples, figure of its own spurs
-double tone_case(Tb& tb, double f0, const char* group, bool enforce = true) {
+// a tone case: cold start within 2^24 aggregate samples, figure of its own spurs on the last
+// capture_words words of them
+double tone_case(Tb& tb, double f0, const char* group, bool enforce = true,
+                 uint64_t capture_words = kFftWords) {
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed() ^ static_cast<uint64_t>(f0 * 1e9));
   adc.randomize(kOffsetRange, kGainRange, kSkewRange);
@@ -151,8 +153,10 @@ double tone_case(Tb& tb, double f0, const char* group, bool enforce = true) {
   AdcSource src(tb, adc);
   est_cold_start(tb, 12);
   const uint64_t start = tb.cycle();
-  run_words(tb, cold_budget(tb) - kFftWords - (tb.cycle() - start));
-  const SpurResult s = spur_now(tb, f0, group);
+  run_words(tb, cold_budget(tb) - capture_words - (tb.cycle() - start));
+  const SpurResult s = capture_words == kFftWords
+                           ? spur_now(tb, f0, group)
+                           : measure_spur(tb, capture_output(tb, capture_words), f0, group);
   check_active(tb, env, group);
   TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", group, env.errors);
   figure("%s num_ch=%d data_w=%d taps=%d f0=%.6f spur_dbfs=%.2f target_dbfs=%.1f epochs=%u "
@@ -248,6 +252,25 @@ TIC_TEST(est_near_shared_tones, TIC_PERF) {
 
   tb.set_cycle_limit(tb.cycle() + open.size() * (kConvergeWords + 200000));
   for (double f0 : open) tone_case(tb, f0, "est_near_shared_tones");
+}
+
+// use case 2 on tones within about 0.001 fs of an odd multiple of fs / (2 NUM_CH), as the
+// failing case gives them: -1 dBFS at f0 after a cold start, spurs of the last 16,384 of 2^24
+// samples
+std::vector<double> odd_multiple_tones(int num_ch) {
+  if (num_ch == 8) return {0.06192, 0.06347, 0.18854, 0.31194, 0.31196, 0.188309};
+  if (num_ch == 16) return {0.03067, 0.03222, 0.09479, 0.15569, 0.15571};
+  return {};
+}
+
+void odd_multiple_cases(Tb& tb, const std::vector<double>& tones, const char* group) {
+  TIC_REQUIRE(!tones.empty(), "no tone near an odd multiple of fs/%d", 2 * tb.num_ch());
+  tb.set_cycle_limit(tones.size() * (kConvergeWords + 200000));
+  for (double f0 : tones) tone_case(tb, f0, group, true, 16384 / kLanes);
+}
+
+TIC_TEST(est_odd_multiple_tones, TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
+  odd_multiple_cases(tb, odd_multiple_tones(tb.num_ch()), "est_odd_multiple_tones");
 }
 
 // two tones whose difference, then whose sum, is fs/NUM_CH: the image of one falls on the
