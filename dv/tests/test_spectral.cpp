@@ -76,6 +76,13 @@ int updates(const EstEnv& env) {
   return n;
 }
 
+// epoch runs that added the beat row to a mode
+int beat_rows(const EstEnv& env) {
+  int n = 0;
+  for (const auto& r : env.runs) n += r.run.trace.beat.formed ? 1 : 0;
+  return n;
+}
+
 uint64_t cold_budget(Tb& tb) {
   (void)tb;
   return kConvergeWords;
@@ -160,9 +167,9 @@ double tone_case(Tb& tb, double f0, const char* group, bool enforce = true,
   check_active(tb, env, group);
   TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", group, env.errors);
   figure("%s num_ch=%d data_w=%d taps=%d f0=%.6f spur_dbfs=%.2f target_dbfs=%.1f epochs=%u "
-         "updates=%d held=0x%x",
+         "updates=%d held=0x%x beat_rows=%d",
          group, tb.num_ch(), tb.data_w(), tb.diff_taps(), f0, s.worst_dbfs, kSpurTarget,
-         env.spectral.epochs(), updates(env), env.loop.held());
+         env.spectral.epochs(), updates(env), env.loop.held(), beat_rows(env));
   if (enforce)
     TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "%s: f0 %.6f spur %.2f dBFS, target %.1f",
               group, f0, s.worst_dbfs, kSpurTarget);
