@@ -57,11 +57,11 @@ void cold_start(Tb& tb) {
 uint64_t loop_run_cycles(int num_ch, bool ends_epoch) {
   switch (num_ch) {
     case 4:
-      return ends_epoch ? 200 : 53;
+      return ends_epoch ? 265 : 53;
     case 8:
-      return ends_epoch ? 448 : 65;
+      return ends_epoch ? 517 : 65;
     default:
-      return ends_epoch ? 1136 : 89;
+      return ends_epoch ? 1213 : 89;
   }
 }
 

@@ -122,7 +122,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | FFT against a double FFT, seeds 1 to 25, NUM_CH 4, 8, 16 | at most 17.6 LSB of Y 2^E | below 32 LSB | `make -C dv/unit/est_fft test SEED=<n>` |
 | cycles: transform (start to last row), NUM_CH 4, 8, 16 | 720, 720, 722 | 992, so one block every 1,024 word clocks | `make -C dv/unit/est_fft test` |
 | cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 500, 480, 440 | 900 | `make -C dv/unit/est_xspec test` |
-| cycles: weight forming, NUM_CH 4, 8, 16 | 1,368, 1,292, 1,188 | `T_form` of the specification, exactly | `make -C dv/unit/est_weight test` |
+| cycles: weight forming, NUM_CH 4, 8, 16 | 1,416, 1,340, 1,236 | `T_form` of the specification, exactly | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 265, 517, 1,213 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
 | proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 10 min 20 s beside the CI tests and coverage, the others at most 2 min 12 s | all pass | `make formal` |
 | the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 5 min 50 s | all pass | `make formal-full` |
