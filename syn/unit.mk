@@ -38,6 +38,12 @@ ifeq ($(SYN_UNIT),tic_est_weight)
   export CORE_UTILIZATION = 30
 endif
 
+# at 45% the detailed router of tic_loop kept thousands of violations after two
+# and a half hours
+ifeq ($(SYN_UNIT),tic_loop)
+  export CORE_UTILIZATION = 30
+endif
+
 # the window table of tic_est_fft (512 x 15 bits) is a constant, but the flow
 # counts it as a memory and stops above 4,096 bits
 ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft),)
