@@ -330,7 +330,7 @@ module tic_est_ctrl
       if (i_xspec_done && o_p_add && first_r && first_cnt_r != '1) begin
         first_cnt_r <= first_cnt_r + 1'b1;
       end
-      if (used && !first_r) begin
+      if (used && !first_r && win_cnt_r != '1) begin
         win_cnt_r <= win_cnt_r + 1'b1;
       end
 
