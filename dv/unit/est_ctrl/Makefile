@@ -2,7 +2,7 @@ UNIT := est_ctrl
 
 # NUM_CH of the three builds
 SETS := 8 4 16
-CASES_PER_SET := 11
+CASES_PER_SET := 15
 JOBS := 2
 
 # completion instant of a block in word slots after its capture start

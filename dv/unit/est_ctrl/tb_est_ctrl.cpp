@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <random>
 #include <set>
@@ -28,32 +29,64 @@ constexpr int kBlkW[kSums] = {40, 40, 48, 48, 40, 48, 56};
 constexpr int kBlkPortW = 56;
 constexpr int kLanes = 16;
 constexpr int kSW = 13;
-constexpr int kModeW = NUM_CH == 4 ? 1 : NUM_CH == 8 ? 2 : 3;
+constexpr int kSWords = (kLanes * kSW + 31) / 32;
+constexpr uint32_t kSTopMask = (1u << (kLanes * kSW % 32)) - 1;
+
+// beat values in the order of their read selectors: pre, pim, q, tre, tim
+constexpr int kBeats = 5;
+constexpr int kBeatW[kBeats] = {31, 31, 30, 45, 45};
+constexpr bool kBeatSigned[kBeats] = {true, true, false, true, true};
+constexpr int kBeatLsb[kBeats] = {0, 31, 62, 92, 137};
+constexpr int kBeatValidBit = 182;
+constexpr int kBeatExpMax = 3;
+constexpr uint32_t kCountMax = 65535;
+
+// read selectors: the seven sums of a mode, the beat sums, the beat count
+constexpr int kSelBeat = kSums;
+constexpr int kSelCount = kSums + kBeats;
+constexpr int kSels = kSelCount + 1;
 
 // timeline of the specification, in word slots
 constexpr int kPeriod = 1024;
-constexpr int kCaptureCount = 512;
+constexpr int kCaptureBase = 512;
+constexpr int kOffsetStep = 8;
+constexpr int kOffsetMask = 31;
+constexpr uint32_t kLfsrTaps = 0xB400;
+constexpr int kLfsrSteps = 8;
 constexpr int kCapWords = 32;
+constexpr int kPassSlots = 1024;
 constexpr int kComplete = COMPLETE_SLOTS;
-constexpr int kCompletePeriods = kComplete / kPeriod;
-constexpr int kCompleteCount = kComplete % kPeriod;
 constexpr int kQualWords = 16 * NUM_CH;
 constexpr int kFirstBlocks = 16;
 
 // window start on the statistics stream to its verdict, V less the 34 cycles from i_data
 constexpr int kVerdictDelay = 16 * NUM_CH + 2 * NUM_CH + 52 - 34;
 
-// stand-in engines: the transform's last row 992 cycles from its start at the latest, the pass
-// and the forming at the lengths that the specification gives
-constexpr int kFftLatency = 991;
+// stand-in engines: the transform busy until 755 slots after its capture start, the pass and
+// the forming at the lengths that the specification gives
+constexpr int kFftLatency = 722;
 constexpr int kPassCycles = 512 - 5 * NUM_CH + 8;
 constexpr int kFormSlots =
-    6 + (256 - 5 * NUM_CH / 2) + (256 / NUM_CH - 2) * (1 + 17 * NUM_CH / 4);
+    6 + (256 - 5 * NUM_CH / 2) + (256 / NUM_CH - 2) * (1 + 17 * NUM_CH / 4) + 48;
 constexpr int kFormLatency = kFormSlots - 2;
 
 // drop reasons, in the order the specification lists them
 enum Reason { kGated, kBlind, kGap, kRestart, kEpoch, kReasons };
 const char* const kReasonName[kReasons] = {"gated", "blind", "gap", "restart", "epoch"};
+
+uint32_t lfsr_advance(uint32_t lf) {
+  for (int i = 0; i < kLfsrSteps; ++i) lf = (lf >> 1) ^ ((lf & 1u) ? kLfsrTaps : 0u);
+  return lf;
+}
+
+int offset_slot(uint32_t lf) { return kCaptureBase + kOffsetStep * static_cast<int>(lf & kOffsetMask); }
+
+// a = 512 + 8 lf[4:0], a0 = a - (a mod 16 M), o = min(a, a0 + 16 M - 32)
+int capture_count(uint32_t lf) {
+  const int a = offset_slot(lf);
+  const int a0 = a - a % kQualWords;
+  return std::min(a, a0 + kQualWords - kCapWords);
+}
 
 int64_t sat64(__int128 x, bool* sat) {
   const __int128 hi = INT64_MAX;
@@ -75,8 +108,24 @@ __int128 sh(int64_t x, int k) {
   return static_cast<__int128>(x) * (static_cast<__int128>(1) << -k);
 }
 
+// word-wide field access, the wide ports change every cycle
+template <std::size_t W>
+void put_field(VlWide<W>& sig, int lsb, int width, uint64_t value) {
+  for (int done = 0; done < width;) {
+    const int bit = lsb + done;
+    const int offset = bit % 32;
+    const int take = std::min(32 - offset, width - done);
+    const uint32_t mask = (take == 32 ? 0xffffffffu : ((1u << take) - 1)) << offset;
+    const uint32_t part = static_cast<uint32_t>(value >> done) << offset;
+    sig[bit / 32] = (sig[bit / 32] & ~mask) | (part & mask);
+    done += take;
+  }
+}
+
 struct Config {
   std::vector<int> win_log2 = {16};
+  // window lengths in periods, in order and the last one repeated; win_log2 when empty
+  std::vector<long> win_periods;
   double bad_word = 0;
   double bypass_word = 0;
   double ovr_word = 0;
@@ -90,15 +139,26 @@ struct Config {
   std::vector<int> est_log2 = {2};
   int cold_log2 = 1;
   bool big = false;
+  int exp_lo = 0;
+  int exp_hi = 10;
+  // share of blocks with beat values, near full-scale values, exponents 3 above Er once set
+  double beat = 0;
+  bool beat_big = false;
+  bool beat_climb = false;
   int pass_min = kPassCycles;
   int pass_max = kPassCycles;
   long cycles = 400000;
 };
 
+struct Beat {
+  bool valid = false;
+  int64_t value[kBeats] = {};
+};
+
 // inputs of one word slot and the engines' state in that cycle
 struct Slot {
   bool wstart = false;
-  uint16_t s[kLanes] = {};
+  uint32_t s[kSWords] = {};
   bool accept = true;  // not invalid-gated
   bool bypass = false;
   bool ovr = false;
@@ -116,6 +176,7 @@ struct Slot {
   bool xspec_done = false;
   int64_t sums[kN] = {};
   int exp = 0;
+  Beat beat;
   bool forming = false;
   bool rd_en = false;
   int rd_mode = 0;
@@ -123,7 +184,7 @@ struct Slot {
 };
 
 struct Block {
-  bool valid = false;
+  long start = 0;
   bool bad = false;
   bool judged = false;
   bool blind = false;
@@ -132,13 +193,13 @@ struct Block {
   bool epoch = false;
 };
 
-// the rules of the Timeline, Folding and Epochs sections, one word slot per call
+// the rules of the Timeline, Folding, Epochs and Beat sections, one word slot per call
 class Reference {
  public:
   // registered outputs expected after the clock edge
   bool cap_we = false;
   int cap_addr = 0;
-  uint16_t cap_data[kLanes] = {};
+  uint32_t cap_data[kSWords] = {};
   bool fft_start = false;
   bool xspec_start = false;
   bool wr_buf = false;
@@ -155,19 +216,40 @@ class Reference {
   long used_total = 0;
   long folded_total = 0;
   long captures = 0;
-  long off_grid_captures = 0;
+  long clamped_captures = 0;
   uint32_t first_count_max = 0;
   long paused_starts = 0;
-  long period_starts = 0;
+  long capture_slots = 0;
   long paused_captures = 0;
   long loop_epochs = 0;
   long first_epoch_end = -1;
   long sat_blocks = 0;
   long quiet_only_words = 0;
 
+  long beat_taken[2 * kBeatExpMax + 1] = {};
+  long beat_below = 0;
+  long beat_above = 0;
+  long ref_sets = 0;
+  long ref_epoch_clears = 0;
+  long ref_restart_clears = 0;
+  long beat_windows_folded = 0;
+  long beat_windows_discarded = 0;
+  long beat_epoch_clears = 0;
+  long beat_restart_clears = 0;
+  long beat_add_sats = 0;
+  long beat_fold_sats = 0;
+  long count_window_sats = 0;
+  long count_epoch_sats = 0;
+
   uint32_t used() const { return first_ ? first_cnt_ : epoch_cnt_; }
   bool first() const { return first_; }
-  int64_t epoch_sum(int i) const { return epoch_[i]; }
+  bool ref_set() const { return ref_set_; }
+
+  uint64_t read(int mode, int sel) const {
+    if (sel < kSums) return static_cast<uint64_t>(epoch_[mode * kSums + sel]);
+    if (sel < kSelCount) return static_cast<uint64_t>(beat_epoch_[sel - kSelBeat]);
+    return beat_epoch_count_;
+  }
 
   // the epoch-end flag to the loop, valid in the verdict cycle
   bool epoch_end_loop(const Slot& in) const {
@@ -179,30 +261,29 @@ class Reference {
   void step(const Slot& in, long cycle) {
     const bool live = started_ || in.wstart;
     const long slot = started_ ? slot_ + 1 : 0;
-    // count and period from the capture slot, 512 slots into every period of the counter
-    const long rel = slot - kCaptureCount + 4 * kPeriod;
-    const int count = static_cast<int>(rel % kPeriod);
-    const int period = static_cast<int>((rel / kPeriod) % 4);
+    const int count = static_cast<int>(slot % kPeriod);
+    // eight steps in the slot where the counter wraps to 0
+    if (started_ && count == 0) lfsr_ = lfsr_advance(lfsr_);
     const bool window_end = in.wstart && started_;
     const bool restart = in.restart && live;
     const bool ok = in.accept && !in.bypass && !in.ovr && !in.quiet;
-    const bool period_start = live && count == 0;
     const bool first_end = first_ && first_cnt_ >= kFirstBlocks;
     const bool loop_end = epoch_end_loop(in);
     const bool epoch_end = (in.verdict && first_end) || loop_end;
     // no capture and no pass from an epoch end until the weights are formed
     const bool paused = form_pending_ || form || in.forming || epoch_end;
-    const bool cap_start = period_start && !paused;
-    const bool cap_now = period_start ? cap_start : (cap_on_ && count < kCapWords);
+    const bool cap_slot = live && count == capture_count(lfsr_);
+    const bool cap_start = cap_slot && !paused;
+    const bool cap_word = live && cap_from_ >= 0 && slot > cap_from_ && slot < cap_from_ + kCapWords;
     const bool form_go = form_pending_ && !in.xspec_busy && !pass_run_ && !in.forming && !form;
 
     // read port, from the sums before this cycle's changes
-    if (in.rd_en) rd_data = static_cast<uint64_t>(epoch_[in.rd_mode * kSums + in.rd_sel]);
+    if (in.rd_en) rd_data = read(in.rd_mode, in.rd_sel);
 
-    // completion
-    const int done_ent = (period - kCompletePeriods) & 3;
-    if (live && count == kCompleteCount && blocks_[done_ent].valid) {
-      const Block& b = blocks_[done_ent];
+    // completion, a fixed 2,112 slots after the capture start
+    Block* done = live ? find(slot - kComplete) : nullptr;
+    if (done) {
+      const Block b = *done;
       int reason = -1;
       if (b.bad) {
         reason = kGated;
@@ -215,38 +296,43 @@ class Reference {
       } else if (b.epoch || !b.passed) {
         reason = kEpoch;
       }
-      blocks_[done_ent].valid = false;
+      erase(b.start);
       if (reason >= 0) {
         ++reasons[reason];
         if (drops != UINT32_MAX) ++drops;
       } else {
         ++used_total;
+        if (held_beat_.valid && !ref_set_) {
+          ref_set_ = true;
+          ref_exp_ = held_exp_;
+          ++ref_sets;
+        }
         if (!first_) fold_block(cycle);
       }
     }
 
     // the xspec pass that ends in this cycle
     if (in.xspec_done) {
-      blocks_[pass_ent_].passed = true;
+      if (Block* b = find(pass_from_)) b->passed = true;
       std::copy(in.sums, in.sums + kN, held_);
       held_exp_ = in.exp;
+      held_beat_ = in.beat;
       if (first_ && p_add && first_cnt_ < 65535) ++first_cnt_;
       if (first_) first_count_max = std::max(first_count_max, first_cnt_);
     }
 
-    // pass start of the block captured one period earlier
-    const int pass_ent = (period - 1) & 3;
-    const bool pass_start = period_start && blocks_[pass_ent].valid && !paused;
-    if (period_start && blocks_[pass_ent].valid && paused) ++paused_starts;
+    // pass start, 1,024 slots after the capture start
+    Block* pass = live ? find(slot - kPassSlots) : nullptr;
+    const bool pass_start = pass && !paused;
+    if (pass && paused) ++paused_starts;
     // the pass starts two slots after its decision, on the buffer of the block's period
     xspec_start = pass_go_;
-    if (pass_go_) rd_buf = (pass_ent_ & 1) != 0;
+    if (pass_go_) rd_buf = ((pass_from_ / kPeriod) & 1) != 0;
     pass_go_ = pass_start;
     if (pass_start) {
-      const Block& b = blocks_[pass_ent];
       pass_run_ = true;
-      pass_ent_ = pass_ent;
-      p_add = !b.bad && b.judged && !b.blind;
+      pass_from_ = pass->start;
+      p_add = !pass->bad && pass->judged && !pass->blind;
     } else if (in.xspec_done) {
       pass_run_ = false;
     }
@@ -254,8 +340,15 @@ class Reference {
     // restart, every block captured before this slot is dropped
     if (restart) {
       for (auto& b : blocks_) b.restart = true;
+      if (beat_state()) ++beat_restart_clears;
+      if (ref_set_) ++ref_restart_clears;
       std::fill(win_, win_ + kN, 0);
       std::fill(epoch_, epoch_ + kN, 0);
+      std::fill(beat_win_, beat_win_ + kBeats, 0);
+      std::fill(beat_epoch_, beat_epoch_ + kBeats, 0);
+      beat_win_count_ = 0;
+      beat_epoch_count_ = 0;
+      ref_set_ = false;
       win_cnt_ = 0;
       epoch_cnt_ = 0;
       clear_pending_ = false;
@@ -263,57 +356,46 @@ class Reference {
     }
 
     // words of the capture
-    if (live && cap_now && !cap_start) blocks_[period].bad |= !ok;
-    if (live && cap_now && in.quiet && in.accept && !in.bypass && !in.ovr) ++quiet_only_words;
+    if (cap_word) find(cap_from_)->bad |= !ok;
+    if ((cap_word || cap_start) && in.quiet && in.accept && !in.bypass && !in.ovr) {
+      ++quiet_only_words;
+    }
 
     // qualifier block of the capture
     if (cap_start) {
       qual_wait_ = true;
       qual_ended_ = false;
-      qual_ent_ = period;
+      qual_from_ = slot;
     } else if (qual_ended_ && in.blk_verdict) {
-      blocks_[qual_ent_].judged = true;
-      blocks_[qual_ent_].blind = !in.blk_pass;
+      if (Block* b = find(qual_from_)) {
+        b->judged = true;
+        b->blind = !in.blk_pass;
+      }
       qual_wait_ = false;
       qual_ended_ = false;
-    } else if (qual_wait_ && live && count == kQualWords - 1) {
+    } else if (qual_wait_ && live && count % kQualWords == kQualWords - 1) {
       qual_ended_ = true;
     }
 
-    if (period_start) {
-      ++period_starts;
+    if (cap_slot) {
+      ++capture_slots;
       if (paused) ++paused_captures;
     }
     if (cap_start) {
-      blocks_[period] = Block();
-      blocks_[period].valid = true;
-      blocks_[period].bad = !ok;
+      Block b;
+      b.start = slot;
+      b.bad = !ok;
+      blocks_.push_back(b);
+      cap_from_ = slot;
       ++captures;
-      if (slot % kPeriod != kCaptureCount) ++off_grid_captures;
+      if (count != offset_slot(lfsr_)) ++clamped_captures;
     }
     if (epoch_end || form_go) {
       for (auto& b : blocks_) b.epoch = true;
     }
 
     // window verdict
-    if (in.verdict && !restart) {
-      bool sat = false;
-      for (int i = 0; i < kN; ++i) {
-        const int64_t base = clear_pending_ ? 0 : epoch_[i];
-        epoch_[i] = in.eligible ? sat64(static_cast<__int128>(base) + win_[i], &sat) : base;
-        win_[i] = 0;
-      }
-      if (sat) sat_cycles.insert(cycle + 1);
-      // the count of an ended epoch stays readable until the next verdict
-      const uint32_t base = epoch_base();
-      clear_pending_ = loop_end;
-      epoch_cnt_ = in.eligible ? std::min<uint32_t>(65535, base + win_cnt_) : base;
-      win_cnt_ = 0;
-      if (first_end) {
-        first_ = false;
-        first_epoch_end = cycle;
-      }
-    }
+    if (in.verdict && !restart) verdict(in, loop_end, first_end, epoch_end, cycle);
     if (loop_end) ++loop_epochs;
     if (epoch_end) ++epoch_count;
 
@@ -333,12 +415,11 @@ class Reference {
     }
 
     // capture outputs
-    fft_start = live && cap_on_ && count == kCapWords;
-    if (fft_start) wr_buf = (period & 1) != 0;
-    cap_we = live && cap_now;
-    cap_addr = count % kCapWords;
-    std::copy(in.s, in.s + kLanes, cap_data);
-    cap_on_ = live && cap_now;
+    fft_start = live && cap_from_ >= 0 && slot == cap_from_ + kCapWords;
+    if (fft_start) wr_buf = ((cap_from_ / kPeriod) & 1) != 0;
+    cap_we = cap_start || cap_word;
+    if (cap_we) cap_addr = static_cast<int>(slot - cap_from_);
+    std::copy(in.s, in.s + kSWords, cap_data);
 
     if (live) {
       started_ = true;
@@ -349,7 +430,76 @@ class Reference {
  private:
   uint32_t epoch_base() const { return clear_pending_ ? 0 : epoch_cnt_; }
 
-  // x_win += sh(x_blk, 16 - 2E), one saturation pulse per saturating sum
+  bool beat_state() const {
+    bool any = beat_win_count_ != 0 || beat_epoch_count_ != 0;
+    for (int j = 0; j < kBeats; ++j) any |= beat_win_[j] != 0 || beat_epoch_[j] != 0;
+    return any;
+  }
+
+  Block* find(long start) {
+    for (auto& b : blocks_) {
+      if (b.start == start) return &b;
+    }
+    return nullptr;
+  }
+
+  void erase(long start) {
+    blocks_.erase(std::remove_if(blocks_.begin(), blocks_.end(),
+                                 [start](const Block& b) { return b.start == start; }),
+                  blocks_.end());
+  }
+
+  void verdict(const Slot& in, bool loop_end, bool first_end, bool epoch_end, long cycle) {
+    bool sat = false;
+    for (int i = 0; i < kN; ++i) {
+      const int64_t base = clear_pending_ ? 0 : epoch_[i];
+      epoch_[i] = in.eligible ? sat64(static_cast<__int128>(base) + win_[i], &sat) : base;
+      win_[i] = 0;
+    }
+
+    // beat sums and count follow the rules of U
+    if (clear_pending_ && (beat_epoch_count_ != 0 || beat_epoch_[2] != 0)) ++beat_epoch_clears;
+    if (beat_win_count_ != 0) {
+      if (in.eligible) {
+        ++beat_windows_folded;
+      } else {
+        ++beat_windows_discarded;
+      }
+    }
+    bool beat_sat = false;
+    for (int j = 0; j < kBeats; ++j) {
+      const int64_t base = clear_pending_ ? 0 : beat_epoch_[j];
+      beat_epoch_[j] =
+          in.eligible ? sat64(static_cast<__int128>(base) + beat_win_[j], &beat_sat) : base;
+      beat_win_[j] = 0;
+    }
+    const uint32_t count_base = clear_pending_ ? 0 : beat_epoch_count_;
+    if (in.eligible) {
+      const uint32_t total = count_base + beat_win_count_;
+      if (total > kCountMax) ++count_epoch_sats;
+      beat_epoch_count_ = std::min(kCountMax, total);
+    } else {
+      beat_epoch_count_ = count_base;
+    }
+    beat_win_count_ = 0;
+    if (beat_sat) ++beat_fold_sats;
+    if (sat || beat_sat) sat_cycles.insert(cycle + 1);
+
+    if (epoch_end && ref_set_) ++ref_epoch_clears;
+    if (epoch_end) ref_set_ = false;
+
+    // the count of an ended epoch stays readable until the next verdict
+    const uint32_t base = epoch_base();
+    clear_pending_ = loop_end;
+    epoch_cnt_ = in.eligible ? std::min<uint32_t>(65535, base + win_cnt_) : base;
+    win_cnt_ = 0;
+    if (first_end) {
+      first_ = false;
+      first_epoch_end = cycle;
+    }
+  }
+
+  // x_win += sh(x_blk, 16 - 2E), one saturation pulse per saturating sum, then the beat sums
   void fold_block(long cycle) {
     bool any = false;
     for (int i = 0; i < kN; ++i) {
@@ -362,18 +512,45 @@ class Reference {
     if (any) ++sat_blocks;
     ++win_cnt_;
     ++folded_total;
+
+    if (!held_beat_.valid) return;
+    const int de = held_exp_ - ref_exp_;
+    if (de < -kBeatExpMax) {
+      ++beat_below;
+      return;
+    }
+    if (de > kBeatExpMax) {
+      ++beat_above;
+      return;
+    }
+    bool beat_any = false;
+    for (int j = 0; j < kBeats; ++j) {
+      bool sat = false;
+      const int k = (j < 3 ? -2 : -4) * de;
+      beat_win_[j] = sat64(static_cast<__int128>(beat_win_[j]) + sh(held_beat_.value[j], k), &sat);
+      if (sat) sat_cycles.insert(cycle + 4 + kN + j);
+      beat_any |= sat;
+    }
+    if (beat_any) ++beat_add_sats;
+    if (beat_win_count_ == kCountMax) {
+      ++count_window_sats;
+    } else {
+      ++beat_win_count_;
+    }
+    ++beat_taken[de + kBeatExpMax];
   }
 
   bool started_ = false;
   long slot_ = 0;
-  Block blocks_[4];
-  bool cap_on_ = false;
+  uint32_t lfsr_ = 1;
+  std::deque<Block> blocks_;
+  long cap_from_ = -1;
   bool qual_wait_ = false;
   bool qual_ended_ = false;
-  int qual_ent_ = 0;
+  long qual_from_ = -1;
   bool pass_run_ = false;
   bool pass_go_ = false;
-  int pass_ent_ = 0;
+  long pass_from_ = -1;
   bool form_pending_ = false;
   bool verdict_due_ = false;
   bool first_ = true;
@@ -385,6 +562,43 @@ class Reference {
   int64_t epoch_[kN] = {};
   int64_t held_[kN] = {};
   int held_exp_ = 0;
+  Beat held_beat_;
+  bool ref_set_ = false;
+  int ref_exp_ = 0;
+  int64_t beat_win_[kBeats] = {};
+  int64_t beat_epoch_[kBeats] = {};
+  uint32_t beat_win_count_ = 0;
+  uint32_t beat_epoch_count_ = 0;
+};
+
+// what the bench sees of the timeline at the ports, apart from the reference
+struct Timeline {
+  std::vector<int> capture_counts;  // capture slot of every period from reset
+  uint32_t lfsr = 1;
+  std::set<long> starts;
+  std::set<int> counts;
+  long captures = 0;
+  long clamped = 0;
+  long passes = 0;
+  long timed_drops = 0;
+  long pause_ends = 0;
+  long next_after_pause = -1;
+
+  int count_of(long period) {
+    while (static_cast<long>(capture_counts.size()) <= period) {
+      if (!capture_counts.empty()) lfsr = lfsr_advance(lfsr);
+      capture_counts.push_back(capture_count(lfsr));
+      lfsr_of.push_back(lfsr);
+    }
+    return capture_counts[period];
+  }
+  uint32_t lfsr_at(long period) {
+    count_of(period);
+    return lfsr_of[period];
+  }
+
+ private:
+  std::vector<uint32_t> lfsr_of;
 };
 
 struct Pending {
@@ -397,24 +611,38 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
  public:
   explicit Bench(uint32_t seed) : UnitBench(seed) {}
 
+  const Timeline& timeline() const { return line_; }
+  long reads_nonzero(int sel) const { return reads_nonzero_[sel]; }
+  long reads_count_max() const { return reads_count_max_; }
+
   // one case from reset, returns whether every check held
   bool run_case(const std::string& name, const Config& cfg,
                 const std::function<bool(Bench&, const Reference&)>& expect) {
     open_case(name);
     cfg_ = cfg;
     ref_ = Reference();
+    line_ = Timeline();
     events_.clear();
     in_ = Slot();
     fft_from_ = fft_until_ = xspec_from_ = xspec_done_at_ = form_from_ = form_until_ = -1;
     xspec_until_ = -1;
     win_left_ = 0;
+    win_index_ = 0;
     first_window_ = true;
+    first_cycle_ = -1;
     est_log2_ = cfg.est_log2[0];
     cold_ = false;
-    pass_count_ = 0;
+    last_drop_ = 0;
+    quiet_ = false;
+    std::fill(reads_nonzero_, reads_nonzero_ + kSels, 0);
+    reads_count_max_ = 0;
+    held_changed_ = true;
     dut_->i_rst_n = 0;
     drive();
-    for (int i = 0; i < 4; ++i) edge();
+    for (int i = 0; i < 4; ++i) {
+      dut_->eval();
+      edge();
+    }
     dut_->i_rst_n = 1;
 
     // a few idle slots before the first window
@@ -427,10 +655,10 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
       if (static_cast<bool>(dut_->o_epoch_end) != epoch_end) {
         error("o_epoch_end %d, expected %d", dut_->o_epoch_end, epoch_end);
       }
-      if (dut_->o_epoch_end) ++epoch_ends_seen_;
       ref_.step(in_, c);
       edge();
       check(c);
+      watch(c);
       engines(c);
     }
     if (errors_ == 0) expect(*this, ref_);
@@ -441,8 +669,11 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
     for (int r = 0; r < kReasons; ++r) {
       std::printf("%s%s %ld", r ? ", " : "", kReasonName[r], ref_.reasons[r]);
     }
-    std::printf("] epochs %u loop %ld sat %ld\n", ref_.epoch_count, ref_.loop_epochs,
-                ref_.sat_blocks);
+    long taken = 0;
+    for (long t : ref_.beat_taken) taken += t;
+    std::printf("] epochs %u loop %ld sat %ld beat %ld excluded %ld offsets %zu clamped %ld\n",
+                ref_.epoch_count, ref_.loop_epochs, ref_.sat_blocks, taken,
+                ref_.beat_below + ref_.beat_above, line_.counts.size(), line_.clamped);
     return ok;
   }
 
@@ -465,6 +696,29 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
     return std::uniform_int_distribution<int64_t>(-lim, lim - 1)(rng_);
   }
 
+  // near full scale, pre and tre up and pim and tim down, so that sums saturate both ways
+  int64_t random_beat(int j) {
+    const int w = kBeatW[j];
+    const int magnitude_w = kBeatSigned[j] ? w - 1 : w;
+    if (cfg_.beat_big) {
+      const int64_t top = (int64_t{1} << magnitude_w) - 1;
+      const int64_t v = top - std::uniform_int_distribution<int64_t>(0, 1000)(rng_);
+      return (j == 1 || j == 4) ? -v - 1 : v;
+    }
+    const int64_t lim = int64_t{1} << uniform(1, magnitude_w);
+    if (!kBeatSigned[j]) return std::uniform_int_distribution<int64_t>(0, lim - 1)(rng_);
+    return std::uniform_int_distribution<int64_t>(-lim, lim - 1)(rng_);
+  }
+
+  long next_window_slots() {
+    if (cfg_.win_periods.empty()) {
+      const int log2 = cfg_.win_log2[uniform(0, static_cast<int>(cfg_.win_log2.size()) - 1)];
+      return (1L << log2) * NUM_CH / 16;
+    }
+    const size_t i = std::min(win_index_++, cfg_.win_periods.size() - 1);
+    return cfg_.win_periods[i] * kPeriod;
+  }
+
   // stream, qualifier and verdict inputs of cycle c
   void make_slot(long c, bool streaming) {
     Slot next;
@@ -472,8 +726,7 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
     next.cold_log2 = cfg_.cold_log2;
     if (streaming) {
       if (win_left_ == 0) {
-        const int log2 = cfg_.win_log2[uniform(0, static_cast<int>(cfg_.win_log2.size()) - 1)];
-        win_left_ = (1L << log2) * NUM_CH / 16;
+        win_left_ = next_window_slots();
         next.wstart = true;
         win_pos_ = 0;
         if (!first_window_) {
@@ -483,11 +736,14 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
           if (chance(cfg_.cold_flip)) cold_ = !cold_;
           est_log2_ = cfg_.est_log2[uniform(0, static_cast<int>(cfg_.est_log2.size()) - 1)];
           next.est_log2 = est_log2_;
+        } else {
+          first_cycle_ = c;
         }
         first_window_ = false;
       }
       --win_left_;
-      for (auto& s : next.s) s = static_cast<uint16_t>(uniform(0, (1 << kSW) - 1));
+      for (int w = 0; w < kSWords; ++w) next.s[w] = static_cast<uint32_t>(rng_());
+      next.s[kSWords - 1] &= kSTopMask;
       next.accept = !chance(cfg_.bad_word);
       next.bypass = chance(cfg_.bypass_word);
       next.ovr = chance(cfg_.ovr_word);
@@ -525,21 +781,29 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
       for (int m = 0; m < kModes; ++m) {
         for (int s = 0; s < kSums; ++s) sums_[m * kSums + s] = random_sum(kBlkW[s]);
       }
-      exp_ = cfg_.big ? uniform(14, 18) : uniform(0, 10);
+      if (cfg_.beat_climb) {
+        exp_ = ref_.ref_set() ? cfg_.exp_lo + kBeatExpMax : cfg_.exp_lo;
+      } else {
+        exp_ = uniform(cfg_.exp_lo, cfg_.exp_hi);
+      }
+      beat_.valid = chance(cfg_.beat);
+      for (int j = 0; j < kBeats; ++j) beat_.value[j] = random_beat(j);
       sums_valid_ = true;
+      held_changed_ = true;
     }
     std::copy(sums_, sums_ + kN, next.sums);
     next.exp = exp_;
+    next.beat = beat_;
 
     next.rd_en = chance(0.7);
     next.rd_mode = uniform(0, kModes - 1);
-    next.rd_sel = uniform(0, kSums - 1);
+    next.rd_sel = uniform(0, kSels - 1);
     in_ = next;
   }
 
   void drive() {
     dut_->i_wstart = in_.wstart;
-    for (int l = 0; l < kLanes; ++l) put_bits(dut_->i_s, l * kSW, kSW, in_.s[l]);
+    for (int w = 0; w < kSWords; ++w) dut_->i_s[w] = in_.s[w];
     dut_->i_accept = in_.accept;
     dut_->i_bypass = in_.bypass;
     dut_->i_ovr = in_.ovr;
@@ -555,8 +819,17 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
     dut_->i_fft_busy = in_.fft_busy;
     dut_->i_xspec_busy = in_.xspec_busy;
     dut_->i_xspec_done = in_.xspec_done;
-    for (int i = 0; i < kN; ++i) {
-      put_bits(dut_->i_xspec_sum, i * kBlkPortW, kBlkPortW, static_cast<uint64_t>(in_.sums[i]));
+    if (held_changed_) {
+      for (int i = 0; i < kN; ++i) {
+        put_field(dut_->i_xspec_sum, i * kBlkPortW, kBlkPortW,
+                  static_cast<uint64_t>(in_.sums[i]));
+      }
+      for (int j = 0; j < kBeats; ++j) {
+        put_field(dut_->i_xspec_beat, kBeatLsb[j], kBeatW[j],
+                  static_cast<uint64_t>(in_.beat.value[j]));
+      }
+      put_field(dut_->i_xspec_beat, kBeatValidBit, 1, in_.beat.valid);
+      held_changed_ = false;
     }
     dut_->i_xspec_exp = in_.exp;
     dut_->i_forming = in_.forming;
@@ -565,11 +838,11 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
     dut_->i_rd_sel = in_.rd_sel;
   }
 
+  // the falling edge is evaluated with the next cycle's inputs
   void edge() {
     dut_->i_clk = 1;
     dut_->eval();
     dut_->i_clk = 0;
-    dut_->eval();
   }
 
   void check(long c) {
@@ -580,9 +853,9 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
       if (static_cast<int>(dut_->o_cap_addr) != r.cap_addr) {
         error("o_cap_addr %d, expected %d", dut_->o_cap_addr, r.cap_addr);
       }
-      for (int l = 0; l < kLanes; ++l) {
-        if (get_bits(dut_->o_cap_data, l * kSW, kSW) != r.cap_data[l]) {
-          error("o_cap_data lane %d differs", l);
+      for (int w = 0; w < kSWords; ++w) {
+        if (dut_->o_cap_data[w] != r.cap_data[w]) {
+          error("o_cap_data word %d differs", w);
           break;
         }
       }
@@ -611,8 +884,12 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
       error("o_form %d, expected %d", dut_->o_form, r.form);
     }
     if (dut_->o_rd_data != r.rd_data) {
-      error("o_rd_data %ld, expected %ld", static_cast<long>(dut_->o_rd_data),
-            static_cast<long>(r.rd_data));
+      error("o_rd_data %ld, expected %ld (selector %d)", static_cast<long>(dut_->o_rd_data),
+            static_cast<long>(r.rd_data), in_.rd_sel);
+    }
+    if (in_.rd_en && dut_->o_rd_data != 0) ++reads_nonzero_[in_.rd_sel];
+    if (in_.rd_en && in_.rd_sel == kSelCount && dut_->o_rd_data == kCountMax) {
+      ++reads_count_max_;
     }
     if (dut_->o_epoch_count != (r.epoch_count & 0xffff)) {
       error("o_epoch_count %u, expected %u", dut_->o_epoch_count, r.epoch_count);
@@ -623,6 +900,45 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
     if (dut_->o_drop != r.drops) error("o_drop %u, expected %u", dut_->o_drop, r.drops);
     const bool sat = r.sat_cycles.count(c + 1) != 0;
     if (static_cast<bool>(dut_->o_sat) != sat) error("o_sat %d, expected %d", dut_->o_sat, sat);
+  }
+
+  // capture slots, passes and drops at the ports against the capture starts seen there
+  void watch(long c) {
+    if (first_cycle_ < 0) return;
+    const long slot = c - first_cycle_;
+    if (dut_->o_cap_we && dut_->o_cap_addr == 0) {
+      const long period = slot / kPeriod;
+      const int count = static_cast<int>(slot % kPeriod);
+      const int want = line_.count_of(period);
+      if (count != want) {
+        error("capture at count %d of period %ld, its capture slot is %d", count, period, want);
+      }
+      if (line_.next_after_pause >= 0) {
+        if (slot != line_.next_after_pause) {
+          error("first capture after the weights in slot %ld, expected %ld", slot,
+                line_.next_after_pause);
+        }
+        ++line_.pause_ends;
+        line_.next_after_pause = -1;
+      }
+      ++line_.captures;
+      line_.counts.insert(count);
+      if (count != offset_slot(line_.lfsr_at(period))) ++line_.clamped;
+      line_.starts.insert(slot);
+    }
+    if (dut_->o_xspec_start) {
+      if (line_.starts.count(slot - 1 - kPassSlots) == 0) {
+        error("pass start with no capture %d slots before", kPassSlots);
+      }
+      ++line_.passes;
+    }
+    if (dut_->o_drop != last_drop_) {
+      if (line_.starts.count(slot - kComplete) == 0) {
+        error("drop with no capture %d slots before", kComplete);
+      }
+      ++line_.timed_drops;
+      last_drop_ = dut_->o_drop;
+    }
   }
 
   // stand-ins react to the outputs after the edge, seen as inputs from the next cycle
@@ -636,24 +952,32 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
       xspec_from_ = c + 2;
       xspec_until_ = c + 1 + length;
       xspec_done_at_ = c + 1 + length;
-      ++pass_count_;
     }
     if (dut_->o_xspec_start && sums_valid_) {
       // the sums are only held until the next start
       for (auto& v : sums_) {
-        v = static_cast<int64_t>(std::uniform_int_distribution<uint64_t>()(rng_));
-        v = sign_extend(static_cast<uint64_t>(v), kBlkPortW);
+        v = sign_extend(std::uniform_int_distribution<uint64_t>()(rng_), kBlkPortW);
       }
+      for (int j = 0; j < kBeats; ++j) {
+        beat_.value[j] = static_cast<int64_t>(std::uniform_int_distribution<uint64_t>()(rng_));
+      }
+      beat_.valid = chance(0.5);
       sums_valid_ = false;
+      held_changed_ = true;
     }
     if (dut_->o_form) {
       form_from_ = c + 2;
       form_until_ = c + 1 + kFormLatency;
+      // captures resume at the first capture slot after the forming
+      long slot = form_until_ + 1 - first_cycle_;
+      while (slot % kPeriod != line_.count_of(slot / kPeriod)) ++slot;
+      line_.next_after_pause = slot;
     }
   }
 
   Config cfg_;
   Reference ref_;
+  Timeline line_;
   Slot in_;
   std::vector<Pending> events_;
   long fft_from_ = -1;
@@ -664,19 +988,35 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
   long xspec_done_at_ = -1;
   long form_until_ = -1;
   long win_left_ = 0;
+  size_t win_index_ = 0;
   long win_pos_ = 0;
+  long first_cycle_ = -1;
   bool quiet_ = false;
   bool first_window_ = true;
   int est_log2_ = 2;
   bool cold_ = false;
-  long pass_count_ = 0;
-  long epoch_ends_seen_ = 0;
+  uint32_t last_drop_ = 0;
+  long reads_nonzero_[kSels] = {};
+  long reads_count_max_ = 0;
   int64_t sums_[kN] = {};
   int exp_ = 0;
+  Beat beat_;
   bool sums_valid_ = false;
+  bool held_changed_ = true;
 };
 
 using Case = std::function<bool(Bench&)>;
+
+// capture slots from reset, pass and completion timing, and the first capture after a pause
+void expect_timeline(Bench& t, const Reference& r) {
+  const Timeline& line = t.timeline();
+  t.need(line.captures == r.captures && line.captures > 0, "captures seen at the ports");
+  t.need(line.counts.size() >= 16, "capture slots spread over the offsets");
+  t.need(line.clamped > 0 && line.clamped == r.clamped_captures,
+         "captures moved back into their qualifier block");
+  t.need(line.passes > 0, "passes 1,024 slots after their capture");
+  t.need(line.timed_drops == static_cast<long>(r.drops), "every drop 2,112 slots after its capture");
+}
 
 }  // namespace
 
@@ -688,16 +1028,18 @@ int main(int argc, char** argv) {
 
   cases.push_back([](Bench& b) {
     Config cfg;
+    cfg.beat = 0.5;
     return b.run_case("clean_long_windows", cfg, [](Bench& t, const Reference& r) {
+      expect_timeline(t, r);
       t.need(r.first_epoch_end >= 0, "the first epoch ends");
       t.need(r.loop_epochs >= 3, "later epochs end and reach the loop");
-      t.need(r.captures > 0 && r.off_grid_captures == 0, "captures start at slot count 512");
+      t.need(t.timeline().pause_ends >= 3, "captures resume at their slot after the weights");
       t.need(r.first_count_max > 16, "blocks added to P after the 16th are counted");
       t.need(r.drops == r.reasons[kGap] + r.reasons[kEpoch], "only gap and epoch drops");
       t.need(r.folded_total > 0, "blocks are folded");
-      t.need(r.captures + r.paused_captures == r.period_starts,
-             "a capture at every slot count 512 outside the pause");
-      t.need(r.paused_captures < r.period_starts / 4, "captures at one block per 1,024 slots");
+      t.need(r.captures + r.paused_captures == r.capture_slots,
+             "a capture at every capture slot outside the pause");
+      t.need(r.paused_captures < r.capture_slots / 4, "captures at one block per period");
       return true;
     });
   });
@@ -748,6 +1090,7 @@ int main(int argc, char** argv) {
     cfg.win_log2 = {12};
     cfg.ineligible = 0.2;
     cfg.verdict_extra = 600;
+    cfg.beat = 0.5;
     return b.run_case("short_windows", cfg, [](Bench& t, const Reference& r) {
       t.need(r.reasons[kGap] > 0, "completions between a window end and its verdict");
       t.need(r.first_epoch_end >= 0, "the first epoch ends");
@@ -760,8 +1103,10 @@ int main(int argc, char** argv) {
     Config cfg;
     cfg.win_log2 = {12, 13, 14, 15};
     cfg.restart = 0.3;
+    cfg.beat = 0.7;
     return b.run_case("restarts", cfg, [](Bench& t, const Reference& r) {
       t.need(r.reasons[kRestart] > 0, "blocks dropped at a restart");
+      t.need(r.beat_restart_clears > 0, "beat sums cleared at a restart");
       return true;
     });
   });
@@ -772,10 +1117,13 @@ int main(int argc, char** argv) {
     cfg.cold_log2 = 0;
     cfg.cold_flip = 0.3;
     cfg.win_log2 = {13, 14, 15};
+    cfg.beat = 0.7;
     return b.run_case("short_epochs", cfg, [](Bench& t, const Reference& r) {
+      expect_timeline(t, r);
       t.need(r.reasons[kEpoch] > 0, "blocks in flight dropped at epoch ends");
       t.need(r.loop_epochs >= 3, "several epochs end");
       t.need(r.paused_starts > 0, "passes held while weights are formed");
+      t.need(t.timeline().pause_ends >= 3, "captures resume at their slot after the weights");
       return true;
     });
   });
@@ -796,6 +1144,8 @@ int main(int argc, char** argv) {
   cases.push_back([](Bench& b) {
     Config cfg;
     cfg.big = true;
+    cfg.exp_lo = 14;
+    cfg.exp_hi = 18;
     cfg.est_log2 = {1};
     return b.run_case("saturation", cfg, [](Bench& t, const Reference& r) {
       t.need(r.sat_blocks > 0, "block folds saturate");
@@ -816,12 +1166,95 @@ int main(int argc, char** argv) {
     cfg.est_log2 = {0, 1, 2, 3};
     cfg.verdict_extra = 600;
     cfg.pass_min = kPassCycles;
-    cfg.pass_max = 1000;
+    cfg.pass_max = 770;
+    cfg.beat = 0.5;
+    cfg.exp_lo = 4;
+    cfg.exp_hi = 9;
     cfg.cycles = 800000;
     return b.run_case("mixed", cfg, [](Bench& t, const Reference& r) {
       for (int reason = 0; reason < kReasons; ++reason) {
         t.need(r.reasons[reason] > 0, kReasonName[reason]);
       }
+      return true;
+    });
+  });
+
+  // every block dropped, so that each completion shows at o_drop
+  cases.push_back([](Bench& b) {
+    Config cfg;
+    cfg.bad_word = 1.0;
+    return b.run_case("timeline_all_dropped", cfg, [](Bench& t, const Reference& r) {
+      expect_timeline(t, r);
+      t.need(r.drops + 3 >= static_cast<uint32_t>(r.captures), "every capture completes");
+      t.need(r.captures + r.paused_captures == r.capture_slots && r.paused_captures == 0,
+             "a capture at every capture slot");
+      return true;
+    });
+  });
+
+  cases.push_back([](Bench& b) {
+    Config cfg;
+    cfg.win_log2 = {13, 14, 15};
+    cfg.est_log2 = {2, 3, 4};
+    cfg.cold_log2 = 2;
+    cfg.ineligible = 0.25;
+    cfg.restart = 0.15;
+    cfg.beat = 0.8;
+    cfg.exp_lo = 3;
+    cfg.exp_hi = 13;
+    cfg.cycles = 800000;
+    return b.run_case("beat_exponents", cfg, [](Bench& t, const Reference& r) {
+      for (int de = -kBeatExpMax; de <= kBeatExpMax; ++de) {
+        if (r.beat_taken[de + kBeatExpMax] == 0) t.error("no beat block at dE %d", de);
+      }
+      t.need(r.beat_below > 0 && r.beat_above > 0, "beat blocks left out beyond |dE| 3");
+      t.need(r.ref_sets > 2, "Er set again after it was cleared");
+      t.need(r.ref_epoch_clears > 0, "Er cleared at an epoch end");
+      t.need(r.ref_restart_clears > 0, "Er cleared at a restart");
+      t.need(r.beat_windows_folded > 0, "beat sums folded at an eligible verdict");
+      t.need(r.beat_windows_discarded > 0, "beat sums discarded at an ineligible verdict");
+      t.need(r.beat_epoch_clears > 0, "epoch beat sums cleared after an epoch end");
+      t.need(r.beat_restart_clears > 0, "beat sums cleared at a restart");
+      for (int sel = 0; sel < kSels; ++sel) {
+        if (t.reads_nonzero(sel) == 0) t.error("no read of selector %d found a nonzero sum", sel);
+      }
+      return true;
+    });
+  });
+
+  cases.push_back([](Bench& b) {
+    Config cfg;
+    cfg.win_periods = {24, 160};
+    cfg.est_log2 = {15};
+    cfg.cold_log2 = 15;
+    cfg.beat = 1.0;
+    cfg.beat_big = true;
+    cfg.beat_climb = true;
+    cfg.exp_lo = 6;
+    cfg.cycles = 1100000;
+    return b.run_case("beat_saturation", cfg, [](Bench& t, const Reference& r) {
+      t.need(r.beat_taken[2 * kBeatExpMax] > 0, "beat blocks at dE 3");
+      t.need(r.beat_add_sats > 0, "window beat sums saturate");
+      t.need(r.beat_fold_sats > 0, "epoch beat sums saturate at a fold");
+      t.need(r.sat_blocks == 0, "no saturation outside the beat sums");
+      return true;
+    });
+  });
+
+  // one window of more than 65,535 beat blocks on an epoch that already holds some
+  cases.push_back([](Bench& b) {
+    Config cfg;
+    cfg.win_periods = {24, 100, 65600, 8};
+    cfg.est_log2 = {15};
+    cfg.cold_log2 = 15;
+    cfg.beat = 1.0;
+    cfg.exp_lo = 8;
+    cfg.exp_hi = 8;
+    cfg.cycles = (24 + 100 + 65600 + 8) * kPeriod + 600;
+    return b.run_case("beat_count_saturation", cfg, [](Bench& t, const Reference& r) {
+      t.need(r.count_window_sats > 0, "window beat count held at 65,535");
+      t.need(r.count_epoch_sats > 0, "epoch beat count held at 65,535 at its fold");
+      t.need(t.reads_count_max() > 0, "the count read as 65,535");
       return true;
     });
   });
