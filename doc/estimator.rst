@@ -1792,6 +1792,12 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
      - in
      - 5
      - ``o_exp`` of ``tic_est_xspec``, taken at ``i_xspec_done``
+   * - ``i_xspec_beat``
+     - in
+     - 183 (``est_beat_blk_t``)
+     - the block's beat values ``pre``, ``pim``, ``q``, ``tre``, ``tim``,
+       with ``valid`` clear when the block has none, taken at
+       ``i_xspec_done``
    * - ``o_p_add``
      - out
      - 1
@@ -1803,9 +1809,12 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
        cycle, raised once no pass runs after an epoch end
    * - ``i_rd_en``, ``i_rd_mode``, ``i_rd_sel``
      - in
-     - 1, ``log2(M/2)``, 3
-     - read of the epoch sum ``i_rd_sel`` (0 to 6 in the order of
-       ``i_xspec_sum``) of mode ``i_rd_mode + 1``
+     - 1, ``log2(M/2)``, 4 (``est_sum_e``)
+     - read of an epoch sum. SUM_URE to SUM_S2 (0 to 6, in the order of
+       ``i_xspec_sum``) read that sum of mode ``i_rd_mode + 1``. SUM_BPRE
+       to SUM_BTIM (7 to 11) read the beat sums and SUM_BN (12) the beat
+       count, zero-extended, whatever ``i_rd_mode`` is. Values 13 to 15
+       read 0
    * - ``o_rd_data``
      - out
      - 64
@@ -1823,7 +1832,9 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
    * - ``o_sat``
      - out
      - 1
-     - a fold saturated, one cycle per saturated sum, for STICKY.EST_SAT
+     - a sum saturated, for STICKY.EST_SAT. It is high for one cycle for each
+       sum that saturates in a block's fold, and for one cycle when any sum
+       saturates in a verdict's fold
 
 ``EST_USED`` counts the blocks added to ``P`` during the first epoch and the
 folded blocks of the current epoch after it. ``o_epoch_end`` is low at the
