@@ -220,7 +220,7 @@ module tic_cover_est_ctrl (
     input logic i_blind,
     input logic i_epoch_end,
     input logic i_restart,
-    input logic i_period_start,
+    input logic i_cap_slot,
     input logic i_paused,
     input logic i_first_end,
     input logic i_cap_word,
@@ -248,7 +248,7 @@ module tic_cover_est_ctrl (
 
   // epochs and weights
   cp_est_capture_paused :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_period_start && i_paused);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cap_slot && i_paused);
   cp_est_first_epoch_end :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_first_end);
 
@@ -449,7 +449,7 @@ bind tic_est_ctrl tic_cover_est_ctrl u_cover (
     .i_blind       (ent_blind_r[done_ent]),
     .i_epoch_end   (ent_epoch_r[done_ent]),
     .i_restart     (ent_restart_r[done_ent]),
-    .i_period_start(period_start),
+    .i_cap_slot    (cap_slot),
     .i_paused      (paused),
     .i_first_end   (i_verdict_valid & first_end),
     .i_cap_word    (live & cap_on),
