@@ -323,8 +323,9 @@ the output six cycles after its last issue.
 The last row is out ``718 + n`` cycles after ``i_start``, where ``n`` is the
 number of issue cycles of group 16, that is 720 cycles at NUM_CH 4 and 8
 (``n = 2``) and 722 cycles at NUM_CH 16 (``n = 4``). ``o_busy`` falls in the
-following cycle. A block that is captured in word slots 0 to 31 is therefore
-complete well before the next capture starts at slot 1,024.
+following cycle. A block is therefore complete at most 755 slots after its
+capture start, before the next capture, which starts at least 776 slots
+later (Capture offset).
 
 The block exponent is ``E = sg_0 + sg_1 + .. + sg_8``, from 0 to 18, so
 ``Y[f] 2^E`` approximates ``sum_n x[n] exp(-j 2 pi f n / 512)``. The bins
@@ -1282,7 +1283,7 @@ not row by row.
 
    * - Build
      - ``f0`` (fs)
-     - RTL (dBFS)
+     - RTL without the beat (dBFS)
      - Study, seeds 1, 2, 3 (dBFS)
    * - (8, 12, 15)
      - 0.06192
@@ -1315,7 +1316,8 @@ not row by row.
 
 The study models two additions that together observe every image of such a
 tone, the fields ``jitter_log2`` (5), ``beat`` and ``beat_bins`` (2) of the
-spectral model's configuration. Neither is in the RTL.
+spectral model's configuration. The RTL builds both, with the integer
+arithmetic of Capture offset and Beat.
 
 The capture offset makes the pair turn from block to block. Each capture
 starts ``8 r`` word slots after slot 512 of its period, where ``r`` is the
@@ -1534,10 +1536,9 @@ on an exact odd multiple at ``M = 16`` in the use case 2 grid, and every tone
 off an exact odd multiple stays below -83 dBFS. Neither part suffices alone.
 The offset does not help two tones in an exact relation, which keep their
 figures, and use case 4 is still missed by more than a factor of ten on the
-alternating tones. The RTL, the bit-exact
-model and the integer widths of the beat were not built or run, the capture
-offset was not checked against the RTL's drop and verdict rules beyond the
-margins above, and the joint solves were not measured with these additions.
+alternating tones. The joint solves were not measured with these additions.
+The figures of the RTL and of the bit-exact closed loop with the capture
+offset and the beat are in the README (``est_odd_multiple_tones``).
 
 Parameters
 ----------
