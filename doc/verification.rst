@@ -605,12 +605,13 @@ most 261 cycles more. It is therefore done within 602 cycles, and the shortest
 window lasts 1,024 cycles. The rule that cancels such a result is exercised by the
 ``tic_coef`` unit testbench (``window_at_start`` and ``window_inside_run``).
 
-``cp_solve_some_held`` is reached by ``est_hold_one_mode``, whose tone at
-``3 fs / (2 NUM_CH)`` lies on its own mode-3 image, so that mode is held and
-the others are solved. A block that completes between a window end and the
+``cp_solve_some_held`` is reached by ``est_hold_one_mode``, whose noise band,
+16 bins wide around ``3 fs / (2 NUM_CH)``, holds the mode-3 images of its own
+negative frequencies, so that mode is held and the others are solved. A tone
+there no longer holds the mode, because the beat row observes that image. A block that completes between a window end and the
 verdict of that window has no cover point, because it cannot happen. The
-capture offset puts every completion 576 word slots after a multiple of
-1,024, after the verdict of a window that ended there (:doc:`estimator`,
+capture offset puts every completion 576 to 824 word slots after a multiple
+of 1,024, after the verdict of a window that ended there (:doc:`estimator`,
 Timeline).
 
 Only RTL files count towards the line and branch figures. The regions left out
