@@ -333,7 +333,7 @@ first word slot, so it is even when ``floor(l / NUM_CH)`` is even at
 An invalid word slot adds nothing, ``s`` is the 13-bit value used by the
 statistics and ``|s|`` of -4096 is 4096. ``S_c`` and ``A_c`` fit in 18 bits
 signed, ``L`` is at most 2^19, and every product and comparison is exact. The
-sub-block trips when
+sub-block meets the condition of a tone test when
 
 .. code-block:: text
 
@@ -359,11 +359,38 @@ and at TONE_TH itself a cold start at ``DATA_W`` 10 with ±64 LSB offsets and
 noise at a quarter of full scale trips most of its sub-blocks. A tone at
 ``k fs / NUM_CH`` gives about 1.2 in every sub-block it fills.
 
+A sub-block trips a test when it meets the test's condition or when the test
+is held. A sub-block that does not meet the DC-class condition still trips
+the DC-class test when all of the following are true:
+
+- ``L^2 >= POW_MIN * 2^14``
+- the sub-block before it tripped the DC-class test
+- one of the 32 sub-blocks before it met the DC-class condition
+- ``NUM_CH * (MS + floor(MS / 8) + floor(MS / 16)) * 2^15 > TONE_TH * L^2``
+
+The alternating test is held in the same way on AS, at ``NUM_CH`` 4 only. A
+held test counts as tripped in the tone gate, in the block reasons and in the
+hold of the next sub-block. Before the first sub-block after reset no test has
+tripped and no condition has been met, and a quiet sub-block ends every hold.
+
+The hold makes the gating of a steady tone all or nothing. The ratio of a
+steady tone near ``k fs / NUM_CH`` swings with the phase of its alias in each
+sub-block, and its lowest value stays above 0.88 of its highest. Without the
+hold, a tone near the edge of its blind band meets the condition in part of
+its sub-blocks only, chosen by that phase, and the accepted words keep part of
+the alias's slow swing, which the offset loop and the estimator take for
+mismatch. The held threshold is 0.84 of the condition's, and near the band
+edge the alias returns to the same phase within 19 sub-blocks, so such a tone
+trips in every sub-block from its first trip on. Noise that meets the
+condition by chance falls below the held threshold within a sub-block or two.
+The limit of 32 sub-blocks releases a tone that no longer meets the condition
+on its own, such as one that met it only while the large offsets of a cold
+start raised its ratio.
+
 A tripped sub-block does not fail its block, which is judged on the words
 left. Its reason (DC-class or alternating tone) is added to the block reasons
 that STATUS reports for the block's window. A steady tone at ``k fs / NUM_CH``
-gates every word, so its blocks also fail as empty. The sub-block before the first one
-after reset counts as not tripped.
+gates every word, so its blocks also fail as empty.
 
 Let ``t`` be the cycle in which the last word slot of a sub-block leaves on
 ``o_data``. Its verdict is used from cycle ``t + 7``. A word slot that leaves
@@ -394,7 +421,8 @@ registered at the end of its cycle.
    * - ``t + 5``
      - MS, AS and the bound
    * - ``t + 6``
-     - tone tests, the verdict, the gate history and the quiet flag
+     - tone tests and their holds, the verdict, the gate history and the
+       quiet flag
 
 The accumulators take the next sub-block's first word at the end of ``t + 3``,
 which is why the upper half is copied. The squares share ``NUM_CH`` squarers
@@ -492,7 +520,7 @@ Reset defaults and their reasons:
      - 0.30
      - a cold start at ``DATA_W`` 10 with ±64 LSB offsets and noise at a quarter
        of full scale reaches 0.20, a block that is 80% blind tone reaches 0.6,
-       and the sub-block test trips above 0.60
+       and the sub-block test trips above 0.60 and holds above 0.51
    * - RHO_DC_TH
      - 0.995
      - passes 0.02 fs (0.992), stops below about 0.016 fs
@@ -507,14 +535,17 @@ Reset defaults and their reasons:
      - pulsed traffic with 20% duty keeps about half its blocks
 
 The blind bands follow from these tests at the default thresholds. A steady
-tone within about 0.0035 fs of a multiple of ``fs / NUM_CH`` trips the
-DC-class sub-block test in every sub-block, and at ``NUM_CH`` 4 a tone as near
-an odd multiple of fs/8 trips the alternating test in the same way. The block
-tests trip only much nearer the tone. Each of these tones is a use case 4
-input, and its blind band is taken as 0.004 fs on either side. Every other
-tone from 0.02 to 0.40 fs is an input of use case 2. This includes a tone
-near an odd multiple of ``fs / (2 NUM_CH)`` at ``NUM_CH`` 8 and 16, which no
-qualifier test removes.
+tone within 0.004 fs of a multiple of ``fs / NUM_CH``, or at ``NUM_CH`` 4 of
+an odd multiple of fs/8, is a use case 4 input, and once the loops have
+converged the qualifier gates either every word of it or none. Within about
+0.0036 fs such a tone trips the DC-class (or alternating) sub-block test in
+every sub-block from its first trip on, and farther out it trips none, so its
+windows are whole. A cold start on a tone up to about 0.0038 fs from the
+multiple can stay without an eligible window at ``DATA_W`` 10, because the
+large offsets raise its ratio. The block tests trip only much nearer the
+tone. Every other tone from 0.02 to 0.40 fs is an input of use case 2. This
+includes a tone near an odd multiple of ``fs / (2 NUM_CH)`` at ``NUM_CH`` 8
+and 16, which no qualifier test removes.
 
 Loops
 -----
