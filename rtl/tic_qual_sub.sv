@@ -44,7 +44,12 @@ module tic_qual_sub
   localparam int BOUND_W = TH_W + LSQ_W;
   localparam int BOUND_SHIFT = CH_W + 15;
   localparam int BOUND_Q_W = BOUND_W - BOUND_SHIFT;
-  localparam int CMP_W = ((MS_W > BOUND_Q_W) ? MS_W : BOUND_Q_W) + 1;
+  localparam int HELD_W = MS_W + 1;
+  localparam int CMP_W = ((HELD_W > BOUND_Q_W) ? HELD_W : BOUND_Q_W) + 1;
+
+  // sub-blocks after a met condition in which a test may still be held
+  localparam int HOLD_SUBS = 32;
+  localparam int HOLD_W = $clog2(HOLD_SUBS + 1);
 
   typedef logic signed [S_W-1:0] s_t;
 
@@ -299,16 +304,59 @@ module tic_qual_sub
 
   // verdict and the gate of the last three sub-blocks
   // NUM_CH * MS * 2^15 > TONE_TH * L^2 is tested as MS > floor(TONE_TH * L^2 / 2^(CH_W + 15)),
-  // which is exact for an integer MS
-  logic [BR_W-1:0] reasons;
-  logic [     2:0] trip_hist_r;
-  logic [     1:0] quiet_hist_r;
-  logic [BR_W-1:0] sub_or_r;
+  // which is exact for an integer MS, and the held test likewise on MS + MS/8 + MS/16
+  logic [  BR_W-1:0] reasons;
+  logic [  BR_W-1:0] met;
+  logic [  BR_W-1:0] held;
+  logic [HELD_W-1:0] ms_held;
+  logic [HELD_W-1:0] as_held;
+  logic [       2:0] trip_hist_r;
+  logic [       1:0] quiet_hist_r;
+  logic [  BR_W-1:0] sub_or_r;
+  logic              dc_prev_r;
+  logic              alt_prev_r;
+  logic [HOLD_W-1:0] dc_left_r;
+  logic [HOLD_W-1:0] alt_left_r;
+  logic              dc_may_hold;
+  logic              alt_may_hold;
+
+  assign ms_held      = HELD_W'(ms_r) + HELD_W'(ms_r >> 3) + HELD_W'(ms_r >> 4);
+  assign as_held      = HELD_W'(as_r) + HELD_W'(as_r >> 3) + HELD_W'(as_r >> 4);
+  assign dc_may_hold  = loud_r && dc_prev_r && dc_left_r != '0;
+  assign alt_may_hold = ALT_TEST && loud_r && alt_prev_r && alt_left_r != '0;
 
   always_comb begin
-    reasons              = '0;
-    reasons[BR_TONE_DC]  = loud_r && CMP_W'(ms_r) > CMP_W'(bound_r);
-    reasons[BR_TONE_ALT] = ALT_TEST && loud_r && CMP_W'(as_r) > CMP_W'(bound_r);
+    met               = '0;
+    met[BR_TONE_DC]   = loud_r && CMP_W'(ms_r) > CMP_W'(bound_r);
+    met[BR_TONE_ALT]  = ALT_TEST && loud_r && CMP_W'(as_r) > CMP_W'(bound_r);
+    held              = '0;
+    held[BR_TONE_DC]  = dc_may_hold && CMP_W'(ms_held) > CMP_W'(bound_r);
+    held[BR_TONE_ALT] = alt_may_hold && CMP_W'(as_held) > CMP_W'(bound_r);
+    reasons           = met | held;
+  end
+
+  // hold state, per test
+  // the verdict of the sub-block before, and the sub-blocks left since the condition was last met
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dc_prev_r  <= 1'b0;
+      alt_prev_r <= 1'b0;
+      dc_left_r  <= '0;
+      alt_left_r <= '0;
+    end else if (total_valid_r) begin
+      dc_prev_r  <= reasons[BR_TONE_DC];
+      alt_prev_r <= reasons[BR_TONE_ALT];
+      if (met[BR_TONE_DC]) begin
+        dc_left_r <= HOLD_W'(HOLD_SUBS);
+      end else if (dc_left_r != '0) begin
+        dc_left_r <= dc_left_r - 1'b1;
+      end
+      if (met[BR_TONE_ALT]) begin
+        alt_left_r <= HOLD_W'(HOLD_SUBS);
+      end else if (alt_left_r != '0) begin
+        alt_left_r <= alt_left_r - 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
