@@ -38,6 +38,9 @@ constexpr uint32_t kToneThReset = 19661;
 constexpr uint32_t kPowMinReset = 64;
 constexpr uint32_t kPowMinMax = (1u << 24) - 1;
 
+// sub-blocks after a met condition in which a test may be held
+constexpr int kHoldSubs = 32;
+
 // verdict after the last word of a sub-block, gate after the word
 constexpr int kVerdictLag = 7;
 constexpr int kGateLag = 22;
@@ -62,7 +65,16 @@ struct SubResult {
   int64_t l = 0;
   bool trip = false;
   bool quiet = false;
+  bool held = false;
   int reasons = 0;
+};
+
+// verdict of the sub-block before and sub-blocks left for a hold, per test
+struct Hold {
+  bool prev_dc = false;
+  bool prev_alt = false;
+  int left_dc = 0;
+  int left_alt = 0;
 };
 
 struct Coverage {
@@ -86,11 +98,17 @@ struct Coverage {
   long sum_checks = 0;
   long alt_nonzero = 0;
   long resets = 0;
+  long held_dc = 0;
+  long held_alt = 0;
+  long held_equal = 0;
+  long hold_age_end = 0;
+  long hold_ratio_end = 0;
+  long quiet_end = 0;
 };
 
-// sub-block test in exact integers
+// sub-block test in exact integers, with the hold of the sub-blocks before it
 SubResult judge(const int64_t s[NUM_CH], const int64_t a[NUM_CH], int64_t l, uint64_t tone_th,
-                uint64_t pow_min, Coverage* cov) {
+                uint64_t pow_min, Hold* hold, Coverage* cov) {
   using u128 = unsigned __int128;
   SubResult r;
   u128 ms = 0;
@@ -107,18 +125,43 @@ SubResult judge(const int64_t s[NUM_CH], const int64_t a[NUM_CH], int64_t l, uin
   const u128 bound = static_cast<u128>(tone_th) * lsq;
   const u128 dc_lhs = (static_cast<u128>(NUM_CH) * ms) << 15;
   const u128 alt_lhs = (static_cast<u128>(NUM_CH) * as) << 15;
+  const u128 dc_held_lhs = (static_cast<u128>(NUM_CH) * (ms + ms / 8 + ms / 16)) << 15;
+  const u128 alt_held_lhs = (static_cast<u128>(NUM_CH) * (as + as / 8 + as / 16)) << 15;
   const bool loud = lsq >= floor;
-  const bool dc = dc_lhs > bound;
-  const bool alt = kAltTest && alt_lhs > bound;
-  r.trip = loud && (dc || alt);
+  const bool dc_met = loud && dc_lhs > bound;
+  const bool alt_met = kAltTest && loud && alt_lhs > bound;
+  const bool dc_may = loud && hold->prev_dc && hold->left_dc > 0;
+  const bool alt_may = kAltTest && loud && hold->prev_alt && hold->left_alt > 0;
+  const bool dc_held = !dc_met && dc_may && dc_held_lhs > bound;
+  const bool alt_held = !alt_met && alt_may && alt_held_lhs > bound;
+  const bool dc = dc_met || dc_held;
+  const bool alt = alt_met || alt_held;
+  r.trip = dc || alt;
+  r.held = dc_held || alt_held;
   r.quiet = !loud;
-  r.reasons = r.trip ? ((dc ? 1 << kBrToneDc : 0) | (alt ? 1 << kBrToneAlt : 0)) : 0;
+  r.reasons = (dc ? 1 << kBrToneDc : 0) | (alt ? 1 << kBrToneAlt : 0);
+  if (cov) {
+    if (dc_held) ++cov->held_dc;
+    if (alt_held) ++cov->held_alt;
+    if ((dc_may && !dc_met && dc_held_lhs == bound) || (alt_may && !alt_met && alt_held_lhs == bound))
+      ++cov->held_equal;
+    const bool dc_old = loud && hold->prev_dc && hold->left_dc == 0;
+    const bool alt_old = kAltTest && loud && hold->prev_alt && hold->left_alt == 0;
+    if ((dc_old && !dc_met && dc_held_lhs > bound) || (alt_old && !alt_met && alt_held_lhs > bound))
+      ++cov->hold_age_end;
+    if ((dc_may && !dc) || (alt_may && !alt)) ++cov->hold_ratio_end;
+    if (!loud && (hold->prev_dc || hold->prev_alt)) ++cov->quiet_end;
+  }
+  hold->prev_dc = dc;
+  hold->prev_alt = alt;
+  hold->left_dc = dc_met ? kHoldSubs : std::max(hold->left_dc - 1, 0);
+  hold->left_alt = alt_met ? kHoldSubs : std::max(hold->left_alt - 1, 0);
   if (cov) {
     if (r.reasons & (1 << kBrToneDc)) ++cov->dc;
     if (r.reasons & (1 << kBrToneAlt)) ++cov->alt;
-    if (dc && alt && loud) ++cov->both;
+    if (dc && alt) ++cov->both;
     if (!loud) ++cov->below_floor;
-    if (!loud && (dc || alt)) ++cov->masked_tone;
+    if (!loud && (dc_lhs > bound || (kAltTest && alt_lhs > bound))) ++cov->masked_tone;
     if (loud && !r.trip) ++cov->tested_pass;
     if (l == 0) ++cov->empty;
     if (lsq == floor && l > 0) ++cov->floor_equal;
@@ -178,6 +221,7 @@ class Bench : public UnitBench<Vtic_qual_sub> {
     verdict_events_.clear();
     reasons_ = 0;
     blk_or_ = 0;
+    hold_ = Hold();
     ++cov_.resets;
   }
 
@@ -191,16 +235,18 @@ class Bench : public UnitBench<Vtic_qual_sub> {
     }
     if (cov_.verdicts == 0 || cov_.sum_checks == 0) error("no sub-block was checked");
     const bool ok = errors_ == 0;
-    std::printf("%s %s  subs %ld dc %ld alt %ld floor %ld pass %ld gate %ld/%ld quiet %ld/%ld\n",
+    std::printf("%s %s  subs %ld dc %ld alt %ld held %ld/%ld floor %ld pass %ld gate %ld/%ld "
+                "quiet %ld/%ld\n",
                 ok ? "PASS" : "FAIL", case_name().c_str(), cov_.verdicts, cov_.dc, cov_.alt,
-                cov_.below_floor, cov_.tested_pass, cov_.gate_high, cov_.gate_low,
-                cov_.quiet_high, cov_.quiet_low);
+                cov_.held_dc, cov_.held_alt, cov_.below_floor, cov_.tested_pass, cov_.gate_high,
+                cov_.gate_low, cov_.quiet_high, cov_.quiet_low);
     return ok;
   }
 
   Source& source() { return src_; }
   Coverage& cov() { return cov_; }
   int slot() const { return slot_; }
+  const std::vector<SubResult>& subs() const { return subs_; }
 
   void set_tone_th(uint32_t value) { tone_th_ = value & 0xFFFF; }
   void set_pow_min(uint32_t value) { pow_min_ = value & kPowMinMax; }
@@ -219,6 +265,10 @@ class Bench : public UnitBench<Vtic_qual_sub> {
   // true when the next word slot is the first of a block
   bool next_is_block_first() const {
     return start_pending_ || (started_ && (slot_ + 1) % kBlkWords == 0);
+  }
+
+  bool next_is_sub_first() const {
+    return start_pending_ || (started_ && (slot_ + 1) % kSubWords == 0);
   }
 
   void step() {
@@ -427,8 +477,10 @@ class Bench : public UnitBench<Vtic_qual_sub> {
     }
 
     if (pos == kSubWords - 1) {
-      const SubResult r = judge(acc_s_, acc_a_, acc_l_, blk_tone_th_, blk_pow_min_, &cov_);
-      const SubResult other = judge(acc_s_, acc_a_, acc_l_, tone_th_, pow_min_, nullptr);
+      Hold other_hold = hold_;
+      const SubResult r = judge(acc_s_, acc_a_, acc_l_, blk_tone_th_, blk_pow_min_, &hold_, &cov_);
+      const SubResult other =
+          judge(acc_s_, acc_a_, acc_l_, tone_th_, pow_min_, &other_hold, nullptr);
       if (other.trip != r.trip) ++cov_.threshold_matters;
       ++cov_.verdicts;
       subs_.push_back(r);
@@ -457,6 +509,7 @@ class Bench : public UnitBench<Vtic_qual_sub> {
   int64_t acc_l_ = 0;
   int blk_or_ = 0;
   int reasons_ = 0;
+  Hold hold_;
   std::vector<SubResult> subs_;
   std::vector<long> word_sub_;
   std::deque<SumEvent> sum_events_;
@@ -650,6 +703,123 @@ bool bounds(Bench& tb) {
                  {"tested and passed", c.tested_pass > 0}});
 }
 
+// steady tones at k fs / NUM_CH plus or minus d, and at NUM_CH 4 at odd multiples of fs/8,
+// in the blind band, at its edge and outside it, default thresholds
+bool tone_edge(Bench& tb) {
+  tb.begin("tone_edge");
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  constexpr int kSubs = 48;
+  long inner = 0;
+  long outer = 0;
+  start_after_random_delay(tb);
+  while (!tb.next_is_sub_first()) tb.step();
+  for (int tone = 0; tone < 72; ++tone) {
+    Source& s = tb.source();
+
+    // a quiet sub-block ends the hold of the tone before, or the hold runs into this one
+    const bool gap = tb.rng()() & 1;
+    if (gap) {
+      s = Source();
+      tb.run(kSubWords);
+    }
+
+    const int kind = static_cast<int>(tb.rng()() % 3);
+    const bool alternating = kAltTest && tb.rng()() % 3 == 0;
+    double d = 0.0;
+    if (kind == 0) d = 0.0025 + 0.0010 * unit(tb.rng());
+    if (kind == 1) d = 0.0035 + 0.0003 * unit(tb.rng());
+    if (kind == 2) d = 0.0038 + 0.0012 * unit(tb.rng());
+    double centre = 0.0;
+    if (alternating) {
+      centre = (tb.rng()() & 1) ? 0.125 : 0.375;
+    } else {
+      centre = static_cast<double>(1 + tb.rng()() % (NUM_CH / 2 - 1)) / NUM_CH;
+    }
+    s = Source();
+    s.freq = centre + ((tb.rng()() & 1) ? d : -d);
+    s.amplitude = 32768.0 * (0.25 + 0.64 * unit(tb.rng()));
+    s.phase = phase(tb.rng());
+    s.sigma = 16.0;
+
+    const size_t first = tb.subs().size();
+    tb.run(kSubs * kSubWords);
+    const std::vector<SubResult>& v = tb.subs();
+    if (kind == 0) {
+      ++inner;
+      size_t k = first;
+      while (k < v.size() && !v[k].trip) ++k;
+      if (k >= first + 20) {
+        tb.error("tone %.6f, %.5f fs from the multiple, trips first in sub-block %ld of %d",
+                      s.freq, d, static_cast<long>(k - first), kSubs);
+      }
+      for (; k < v.size(); ++k) {
+        if (!v[k].trip) {
+          tb.error("tone %.6f, %.5f fs from the multiple, not tripped in sub-block %ld",
+                        s.freq, d, static_cast<long>(k - first));
+        }
+      }
+    }
+    if (kind == 2) {
+      ++outer;
+      const size_t from = gap ? first : first + kHoldSubs;
+      for (size_t k = from; k < v.size(); ++k) {
+        if (v[k].trip) {
+          tb.error("tone %.6f, %.5f fs from the multiple, tripped in sub-block %ld", s.freq,
+                        d, static_cast<long>(k - first));
+        }
+      }
+    }
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"tones inside the band", inner > 8},
+                 {"tones outside the band", outer > 8},
+                 {"dc trip", c.dc > 0},
+                 {"dc held", c.held_dc > 0},
+                 {"alternating held at NUM_CH 4 only", (c.held_alt > 0) == kAltTest},
+                 {"hold ended by the ratio", c.hold_ratio_end > 0},
+                 {"hold ended by its age", c.hold_age_end > 0},
+                 {"hold ended by a quiet sub-block", c.quiet_end > 0},
+                 {"gate high", c.gate_high > 0},
+                 {"gate low", c.gate_low > 0}});
+}
+
+// dc and alternating levels that meet the condition in one block, then the held test at
+// its exact bound for more than the sub-blocks a hold may last
+bool hold_bounds(Bench& tb) {
+  tb.begin("hold_bounds");
+  start_after_random_delay(tb);
+  Source& s = tb.source();
+  std::uniform_int_distribution<int> level(8, 4095);
+  const int blocks_after = 2 * kHoldSubs / (2 * NUM_CH) + 1;
+  for (int round = 0; round < 24; ++round) {
+    const int v = level(tb.rng());
+    const bool alternating = tb.rng()() & 1;
+    s = Source();
+    s.use_constant = !alternating;
+    s.constant = (tb.rng()() & 1) ? v * 8 : -v * 8;
+    s.square = true;
+    s.amplitude = v * 8;
+    s.freq = tone_freq(tb, true);
+    s.phase = 0.25;
+    while (!tb.next_is_block_first()) tb.step();
+
+    // a level gives exactly 2^15 L^2 on its test, and 38912 L^2 on the held one
+    tb.set_tone_th(32767);
+    tb.run(kBlkWords);
+    tb.set_tone_th(38912 + static_cast<int>(tb.rng()() % 3) - 1);
+    for (int b = 0; b < blocks_after; ++b) tb.run(kBlkWords);
+    tb.set_tone_th(kToneThReset);
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"held ratio equal to the bound", c.held_equal > 0},
+                 {"dc held", c.held_dc > 0},
+                 {"alternating held at NUM_CH 4 only", (c.held_alt > 0) == kAltTest},
+                 {"hold ended by its age", c.hold_age_end > 0},
+                 {"hold ended by the ratio", c.hold_ratio_end > 0},
+                 {"tested and passed", c.tested_pass > 0}});
+}
+
 // everything at once, thresholds on and next to block boundaries, two resets
 bool mixed(Bench& tb) {
   tb.begin("random_mix");
@@ -700,6 +870,8 @@ int main(int argc, char** argv) {
                                    quiet,
                                    invalid,
                                    bounds,
+                                   tone_edge,
+                                   hold_bounds,
                                    mixed};
   return run_cases(tb, cases);
 }
