@@ -189,6 +189,9 @@ builds a test is restricted to; the other tests run in all three.
      - ``converge_tone``, ``adc_bandwidth_spur``, ``hold_short``
      - default
    * - convergence
+     - ``hold_band_edge``, ``converge_band_edge``
+     - all
+   * - convergence
      - ``converge_extreme``, ``hold_pulsed_tone`` (perf)
      - default, largest
    * - convergence
@@ -267,6 +270,23 @@ follows the first estimator epoch end after the blind input, because the sums
 of eligible blind windows reach gain and skew only there. The last spur
 measurement of a case ends no later than 2^24 samples after normal input
 returns.
+
+``hold_band_edge`` runs steady tones at 0.89 of full scale just inside the
+edge of a blind band, each from its own reset: fs/4 - 0.003574 at NUM_CH 8,
+fs/8 - 0.00387, fs/8 - 0.00372 and fs/8 + 0.00354 at NUM_CH 4, and
+fs/16 + 0.00383 at NUM_CH 16. The converter has offsets within ±40 LSB, gains
+within ±2% and skews within ±0.4% of a sample period, gain and skew of zero
+mean, and 0.5 LSB rms noise. The test writes the exact correction of these
+mismatches at the tone's frequency to the foreground bank, applies it and then
+writes CTRL with 0x72. The exact correction is solved from the converter model
+and the differentiator coefficients with gain and skew of zero mean, and each
+channel's derivative is taken from its gain-corrected neighbours. The active
+bank is read in every window for 2^24 aggregate samples, and no coefficient may
+move from the exact correction by more than the hold limits. A tone that the
+blind band leaves out is run as a use case 2 cold start instead.
+``converge_band_edge`` runs use case 2 cold starts on tones about two bins of
+the spur FFT beyond the blind band around the same centres, on the side of
+each edge tone, and each must meet -72 dBFS after 2^24 samples.
 
 A test that draws a tone takes it from 0.02 to 0.40 fs, on an odd bin of the
 65,536-point spur FFT and outside the blind bands of :doc:`microarchitecture`
@@ -359,13 +379,14 @@ requirements.
    * - reset while a swap is pending
      - ``reset_apply_pending``, ``reset_discards_result``
    * - use case 2, convergence from cold
-     - ``converge_tone`` (default build), the convergence group and
-       ``est_near_shared_tones`` (perf)
+     - ``converge_tone`` (default build), ``converge_band_edge``, the
+       convergence group and ``est_near_shared_tones`` (perf)
    * - use case 3, drift
      - ``drift``, ``drift_noise_wide``, ``drift_noise_fs16`` (perf)
    * - use case 4, blind inputs
-     - ``hold_short`` (default build), ``hold_all``, ``hold_pulsed_tone``,
-       ``est_near_shared_tones`` at the smallest build (perf)
+     - ``hold_short`` (default build), ``hold_band_edge``, ``hold_all``,
+       ``hold_pulsed_tone``, ``est_near_shared_tones`` at the smallest build
+       (perf)
    * - the converter model's own bandwidth spur
      - ``adc_bandwidth_spur``
 

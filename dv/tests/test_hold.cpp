@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdio>
 #include <numeric>
 #include <string>
@@ -7,6 +8,7 @@
 
 #include "est_env.h"
 #include "est_usecase.h"
+#include "tic_diff_coef.h"
 #include "tic_regs.h"
 
 namespace tic {
@@ -68,6 +70,249 @@ TIC_TEST(hold_pulsed_tone, TIC_PERF | TIC_CFG_DEFAULT | TIC_CFG_LARGE | TIC_CFG_
 // use case 4, every blind class
 TIC_TEST(hold_all, TIC_PERF) {
   hold_blind(tb, all_blind(tb.num_ch()), kConvergeWords);
+}
+
+namespace {
+
+// a steady tone near a multiple of fs / NUM_CH, or of fs/8 at NUM_CH 4
+struct EdgeTone {
+  double centre;
+  double offset;
+  double freq() const { return centre + offset; }
+};
+
+// steady tones just inside the edge of a blind band, per NUM_CH
+std::vector<EdgeTone> edge_tones(int num_ch) {
+  if (num_ch == 4) return {{0.125, -0.00387}, {0.125, -0.00372}, {0.125, 0.00354}};
+  if (num_ch == 8) return {{0.25, 0.246426 - 0.25}};
+  return {{0.0625, 0.00383}};
+}
+
+// about two bins of the spur FFT past the blind band, on an odd bin
+constexpr double kOutsideDistance = kBlindBand + 2.0 / kFftSamples;
+
+double outside_tone(double centre, double side) {
+  return coherent(centre + std::copysign(kOutsideDistance, side), kFftSamples);
+}
+
+// exact correction of every channel at f, with gain and skew of zero mean as the loops keep
+// them. The derivative of a channel is taken from its gain-corrected neighbours, so the set is
+// solved again with each pass's gains.
+CoefBank exact_correction(const AdcModel& adc, double f, int diff_taps) {
+  using cplx = std::complex<double>;
+  const int nc = adc.num_ch();
+  const double w = 2.0 * M_PI * f;
+  std::vector<cplx> resp(nc);
+  for (int c = 0; c < nc; ++c) {
+    const AdcChannel& ch = adc.channel(c);
+    resp[c] = (1.0 + ch.gain) * adc.front_end_response(c, f) * std::polar(1.0, w * ch.skew);
+  }
+
+  // each channel's output (1 + G) R - dt Q equals one common phasor
+  std::vector<double> gain(nc, 1.0);
+  std::vector<double> skew(nc, 0.0);
+  for (int pass = 0; pass < 6; ++pass) {
+    std::vector<double> a1(nc), a2(nc), b1(nc), b2(nc);
+    double sum[4] = {};
+    for (int c = 0; c < nc; ++c) {
+      cplx q = 0.0;
+      for (int k = 1; k <= (diff_taps - 1) / 2; ++k) {
+        const int up = (c + k) % nc;
+        const int down = ((c - k) % nc + nc) % nc;
+        const double h = std::ldexp(tic_diff_coef(diff_taps, k), -TIC_DIFF_H_FRAC);
+        q += h * (gain[up] * resp[up] * std::polar(1.0, w * k) -
+                  gain[down] * resp[down] * std::polar(1.0, -w * k));
+      }
+      const cplx r = resp[c];
+      const double det = q.real() * r.imag() - r.real() * q.imag();
+      a1[c] = -q.imag() / det;
+      a2[c] = q.real() / det;
+      b1[c] = -r.imag() / det;
+      b2[c] = r.real() / det;
+      sum[0] += a1[c];
+      sum[1] += a2[c];
+      sum[2] += b1[c];
+      sum[3] += b2[c];
+    }
+    // common phasor for a mean gain of one and a mean skew of zero
+    const double det = sum[0] * sum[3] - sum[1] * sum[2];
+    const double kr = nc * sum[3] / det;
+    const double ki = -nc * sum[2] / det;
+    for (int c = 0; c < nc; ++c) {
+      gain[c] = kr * a1[c] + ki * a2[c];
+      skew[c] = kr * b1[c] + ki * b2[c];
+    }
+  }
+
+  CoefBank bank;
+  for (int c = 0; c < nc; ++c) {
+    bank.off[c] = std::llround(adc.channel(c).offset_lsb * 64.0);
+    bank.gain[c] = std::llround(std::ldexp(gain[c] - 1.0, 18));
+    bank.skew[c] = std::llround(std::ldexp(skew[c], 16));
+  }
+  return bank;
+}
+
+// offsets within 40 LSB, gains within 2% and skews within 0.4% of a sample period, the last
+// two of zero mean
+void draw_edge_mismatch(AdcModel& adc) {
+  const int nc = adc.num_ch();
+  adc.randomize(40.0, 0.02, 0.004);
+  double gain_mean = 0.0;
+  double skew_mean = 0.0;
+  for (int c = 0; c < nc; ++c) {
+    gain_mean += adc.channel(c).gain / nc;
+    skew_mean += adc.channel(c).skew / nc;
+  }
+  double gain_peak = 0.0;
+  double skew_peak = 0.0;
+  for (int c = 0; c < nc; ++c) {
+    adc.channel(c).gain -= gain_mean;
+    adc.channel(c).skew -= skew_mean;
+    gain_peak = std::max(gain_peak, std::fabs(adc.channel(c).gain));
+    skew_peak = std::max(skew_peak, std::fabs(adc.channel(c).skew));
+  }
+  for (int c = 0; c < nc; ++c) {
+    if (gain_peak > 0.02) adc.channel(c).gain *= 0.02 / gain_peak;
+    if (skew_peak > 0.004) adc.channel(c).skew *= 0.004 / skew_peak;
+  }
+  adc.set_thermal_noise(0.5);
+  adc.commit();
+}
+
+// moves of the active bank from the exact correction, read over APB in every window of 2^24
+// aggregate samples after the correction is written
+void hold_at_edge(Tb& tb, double f, const char* name) {
+  const int nc = tb.num_ch();
+  const uint64_t words = kConvergeWords;
+  tb.set_cycle_limit(tb.cycle() + words + 4 * tb.window_cycles(12) + 200000);
+  EstEnv env(tb);
+  AdcModel adc(nc, tb.data_w(), tb.seed() ^ static_cast<uint64_t>(f * 1e9));
+  draw_edge_mismatch(adc);
+  adc.add_tone(f, 0.89, 2.0 * M_PI * adc.uniform());
+  const CoefBank exact = exact_correction(adc, f, tb.diff_taps());
+  AdcSource src(tb, adc);
+
+  tb.reset(4);
+  for (int c = 0; c < nc; ++c) {
+    est_write(tb, TIC_REG_FG_OFF(c), static_cast<uint32_t>(exact.off[c]) & TIC_OFF_FIELD_MASK);
+    est_write(tb, TIC_REG_FG_GAIN(c), static_cast<uint32_t>(exact.gain[c]) & TIC_GAIN_FIELD_MASK);
+    est_write(tb, TIC_REG_FG_SKEW(c), static_cast<uint32_t>(exact.skew[c]) & TIC_SKEW_FIELD_MASK);
+  }
+  est_write(tb, TIC_REG_APPLY, TIC_APPLY);
+  write_ctrl(tb, TIC_MODE_TRACKING, 7);
+  const uint64_t start = tb.cycle();
+
+  // a swap happens only at a window start, so one read per window sees every bank
+  Moves worst;
+  int reads = 0;
+  bool over = false;
+  int model_misses = 0;
+  while (tb.cycle() - start < words) {
+    to_fraction(tb, env, 0.3);
+    const ActBank a = read_active_bank(tb);
+    TIC_CHECK(a.ok, "%s: EPOCH kept changing during the ACT_* reads", name);
+    if (a.epoch == 0) continue;
+    const Moves m = moves(a.bank, exact, nc);
+    widen(worst, m);
+    if (!over && (m.off > kHoldOff || m.gain > kHoldGain || m.skew > kHoldSkew)) {
+      over = true;
+      figure("hold_band_edge %s num_ch=%d freq=%.6f first_over_read=%d epoch=%u "
+             "act_off=%lld,%lld,%lld move_off=%lld move_gain=%lld move_skew=%lld",
+             name, nc, f, reads, a.epoch, static_cast<long long>(a.bank.off[0]),
+             static_cast<long long>(a.bank.off[1]), static_cast<long long>(a.bank.off[2]),
+             static_cast<long long>(m.off), static_cast<long long>(m.gain),
+             static_cast<long long>(m.skew));
+    }
+    const Moves model = moves(a.bank, env.coef.active, nc);
+    if (a.epoch != env.coef.epoch || model.off != 0 || model.gain != 0 || model.skew != 0)
+      ++model_misses;
+    ++reads;
+  }
+
+  int judged = 0;
+  int eligible = 0;
+  uint32_t fewest = UINT32_MAX;
+  uint32_t most = 0;
+  unsigned reasons = 0;
+  for (const WindowVerdict& v : env.verdicts) {
+    ++judged;
+    reasons |= v.blk_reasons;
+    if (!v.eligible) continue;
+    ++eligible;
+    fewest = std::min(fewest, v.snap.cnt);
+    most = std::max(most, v.snap.cnt);
+  }
+  const SpurResult s = spur_now(tb, f, std::string("hold_band_edge_") + name);
+  check_active(tb, env, name);
+  figure("hold_band_edge %s num_ch=%d freq=%.6f reads=%d judged=%d eligible=%d "
+         "eligible_words=%u-%u block_reasons=0x%02x move_off=%lld move_gain=%lld move_skew=%lld "
+         "spur_dbfs=%.2f",
+         name, nc, f, reads, judged, eligible, eligible ? fewest : 0, most, reasons,
+         static_cast<long long>(worst.off), static_cast<long long>(worst.gain),
+         static_cast<long long>(worst.skew), s.worst_dbfs);
+  TIC_CHECK(static_cast<uint64_t>(reads) + 2 >= words / tb.window_cycles(12),
+            "%s: %d reads over %llu words", name, reads, static_cast<unsigned long long>(words));
+  TIC_CHECK(worst.off <= kHoldOff && worst.gain <= kHoldGain && worst.skew <= kHoldSkew,
+            "%s: moves off %lld gain %lld skew %lld from the exact correction, limits %lld %lld "
+            "%lld", name, static_cast<long long>(worst.off), static_cast<long long>(worst.gain),
+            static_cast<long long>(worst.skew), static_cast<long long>(kHoldOff),
+            static_cast<long long>(kHoldGain), static_cast<long long>(kHoldSkew));
+  TIC_CHECK(model_misses == 0, "%s: %d ACT reads differ from the model", name, model_misses);
+  TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", name, env.errors);
+}
+
+// cold start of use case 2 on a -1 dBFS tone, spur target within 2^24 aggregate samples
+void converge_at_edge(Tb& tb, double f0, const char* name) {
+  const int nc = tb.num_ch();
+  tb.set_cycle_limit(tb.cycle() + kConvergeWords + 200000);
+  EstEnv env(tb);
+  AdcModel adc(nc, tb.data_w(), tb.seed() ^ static_cast<uint64_t>(f0 * 1e9));
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  adc.add_tone(f0, tone_amplitude(tb.data_w()), 2.0 * M_PI * adc.uniform());
+  AdcSource src(tb, adc);
+  cold_start(tb);
+  const uint64_t start = tb.cycle();
+  run_words(tb, kConvergeWords - kFftWords - (tb.cycle() - start));
+  const SpurResult s = spur_now(tb, f0, std::string("converge_band_edge_") + name);
+  check_active(tb, env, name);
+  figure("converge_band_edge %s num_ch=%d freq=%.6f spur_dbfs=%.2f target_dbfs=%.1f epochs=%u",
+         name, nc, f0, s.worst_dbfs, kSpurTarget, env.spectral.epochs());
+  TIC_CHECK(s.ok && s.worst_dbfs < kSpurTarget, "%s: f0 %.6f spur %.2f dBFS, target %.1f", name,
+            f0, s.worst_dbfs, kSpurTarget);
+  TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", name, env.errors);
+}
+
+void edge_case(Tb& tb, double f) {
+  char name[32];
+  std::snprintf(name, sizeof name, "%.6f", f);
+  if (in_blind_band(f, tb.num_ch()))
+    hold_at_edge(tb, f, name);
+  else
+    converge_at_edge(tb, coherent(f, kFftSamples), name);
+}
+
+}  // namespace
+
+// use case 4 at the edge of a blind band: a steady tone over the exact correction, or use
+// case 2 for a tone the band leaves out
+TIC_TEST(hold_band_edge, TIC_ALL) {
+  for (const EdgeTone& e : edge_tones(tb.num_ch())) edge_case(tb, e.freq());
+}
+
+// use case 2 just outside the blind bands of the edge tones
+TIC_TEST(converge_band_edge, TIC_ALL) {
+  std::vector<double> tones;
+  for (const EdgeTone& e : edge_tones(tb.num_ch())) {
+    const double f = outside_tone(e.centre, e.offset);
+    if (std::find(tones.begin(), tones.end(), f) == tones.end()) tones.push_back(f);
+  }
+  for (double f : tones) {
+    TIC_REQUIRE(!in_blind_band(f, tb.num_ch()), "tone %.6f lies inside a blind band", f);
+    char name[32];
+    std::snprintf(name, sizeof name, "%.6f", f);
+    converge_at_edge(tb, f, name);
+  }
 }
 
 }  // namespace tic
