@@ -106,13 +106,17 @@ unsigned StatsModel::judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_wo
 }
 
 unsigned StatsModel::sub_block_tones(const int64_t* s, const int64_t* alt, int64_t mag,
-                                     uint32_t tone_th) const {
+                                     uint32_t tone_th, bool held) const {
   using i128 = __int128;
   i128 ms = 0;
   i128 as = 0;
   for (int c = 0; c < num_ch_; ++c) {
     ms += static_cast<i128>(s[c]) * s[c];
     as += static_cast<i128>(alt[c]) * alt[c];
+  }
+  if (held) {
+    ms += ms / 8 + ms / 16;
+    as += as / 8 + as / 16;
   }
   const i128 limit = static_cast<i128>(tone_th) * mag * mag;
   unsigned reasons = 0;
@@ -185,10 +189,21 @@ void StatsModel::close_sub_block() {
   const QualCfg& cfg = block_cfgs_.back();
   const unsigned tones = sub_block_tones(sub_s_, sub_alt_, sub_mag_, cfg.tone_th);
   v.quiet = sub_block_quiet(sub_mag_, cfg.pow_min);
-  if (v.quiet)
+  if (v.quiet) {
     v.floored = tones;
-  else
-    v.reasons = tones;
+  } else {
+    // a test that tripped in the sub-block before holds at the lower threshold while its
+    // condition was met within the 32 sub-blocks before this one
+    const unsigned before = sub_trips_.empty() ? 0 : sub_trips_.back();
+    unsigned recent = 0;
+    if (met_end_[0] != 0 && sub_index_ - met_end_[0] < 32) recent |= est::kBrToneDc;
+    if (met_end_[1] != 0 && sub_index_ - met_end_[1] < 32) recent |= est::kBrToneAlt;
+    v.above_held = sub_block_tones(sub_s_, sub_alt_, sub_mag_, cfg.tone_th, true);
+    v.held = v.above_held & before & recent & ~tones;
+    v.reasons = tones | v.held;
+    if (tones & est::kBrToneDc) met_end_[0] = sub_index_ + 1;
+    if (tones & est::kBrToneAlt) met_end_[1] = sub_index_ + 1;
+  }
   sub_blocks.push_back(v);
   sub_trips_.push_back(v.reasons);
   sub_quiets_.push_back(v.quiet);

@@ -127,7 +127,9 @@ struct StatsEvent {
 struct SubBlockVerdict {
   uint64_t index = 0;  // sub-blocks since reset
   unsigned reasons = 0;
-  unsigned floored = 0;  // tone reasons that the power floor kept out
+  unsigned floored = 0;     // tone reasons that the power floor kept out
+  unsigned held = 0;        // tone reasons tripped by a hold alone
+  unsigned above_held = 0;  // tone reasons above the held threshold, loud sub-blocks only
   bool quiet = false;
 };
 
@@ -208,8 +210,9 @@ class StatsModel {
   static int s_of(int16_t y);
   unsigned judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_words,
                        const QualCfg& cfg) const;
-  unsigned sub_block_tones(const int64_t* s, const int64_t* alt, int64_t mag,
-                           uint32_t tone_th) const;
+  // tone tests whose ratio is above the threshold, or above the held threshold with held set
+  unsigned sub_block_tones(const int64_t* s, const int64_t* alt, int64_t mag, uint32_t tone_th,
+                           bool held = false) const;
   bool sub_block_quiet(int64_t mag, uint32_t pow_min) const;
   uint32_t ovr_limit() const { return (uint32_t{16} << ch_log2_) >> est::kOvrBlockShift; }
   unsigned judge_window(const Snapshot& snap, const QualCfg& cfg) const;
@@ -242,6 +245,8 @@ class StatsModel {
   uint64_t sub_base_ = 0;           // index of sub_trips_[0]
   std::deque<unsigned> sub_trips_;  // reasons of the closed sub-blocks
   std::deque<bool> sub_quiets_;
+  // one past the last sub-block that met the DC-class and the alternating condition, 0 for none
+  uint64_t met_end_[2] = {};
 
   // words waiting for the verdict of the sub-block after their own
   std::deque<Slot> pending_;
