@@ -158,7 +158,8 @@ builds a test is restricted to; the other tests run in all three.
        ``reset_ovr_zero``, ``reset_drops_events``, ``reset_discards_result``
      - all
    * - statistics and qualifier
-     - ``stats_snapshot``, ``qual_sub_block_gating``, ``qual_threshold_write``
+     - ``stats_snapshot``, ``qual_sub_block_gating``, ``qual_threshold_write``,
+       ``qual_tone_hold``
      - all
    * - statistics and qualifier
      - ``stats_long_window``
@@ -271,6 +272,15 @@ of eligible blind windows reach gain and skew only there. The last spur
 measurement of a case ends no later than 2^24 samples after normal input
 returns.
 
+``qual_tone_hold`` fades a tone on its own images against a steady tone at
+0.2013 fs, so that its sub-block ratio falls through the condition of the tone
+test and then through the held threshold. The tone's phase is drawn anew for
+every sub-block, which keeps the block tests passing, so every held sub-block
+changes the window sums. Every other ramp has quiet gaps. The windows are
+checked against the model, and the model must count at least one held trip,
+one release by the limit of 32 sub-blocks and one hold ended by a quiet
+sub-block for the DC-class test, and at NUM_CH 4 for the alternating test.
+
 ``hold_band_edge`` runs steady tones at 0.89 of full scale just inside the
 edge of a blind band, each from its own reset: fs/4 - 0.003574 at NUM_CH 8,
 fs/8 - 0.00387, fs/8 - 0.00372 and fs/8 + 0.00354 at NUM_CH 4, and
@@ -339,7 +349,7 @@ requirements.
      - ``stats_snapshot``, ``stats_long_window``
    * - block and window verdicts, sub-block gating, thresholds, STATUS
      - ``stats_snapshot``, ``qual_sub_block_gating``, ``qual_threshold_write``,
-       ``review_pulsed_windows``
+       ``qual_tone_hold``, ``review_pulsed_windows``
    * - loop engine, steps, enables and result swaps
      - ``track_exact``, ``release_loop_leakage``, ``review_enable_during_run``
    * - offset step ramp after reset and after an override, and the skipped run

@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <deque>
+#include <random>
 #include <vector>
 
 #include "est_env.h"
@@ -144,6 +146,109 @@ TIC_TEST(qual_sub_block_gating, TIC_ALL) {
   TIC_CHECK(passed_with_gating > 0 && eligible > 0,
             "stimulus: %llu passing blocks with gated words, %d eligible windows",
             static_cast<unsigned long long>(passed_with_gating), eligible);
+  TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
+}
+
+// a tone on its own images fades against a steady tone at 0.2013 fs in ramps of 512
+// sub-blocks, so its sub-block ratio falls through the condition and then through the held
+// threshold. Its phase is drawn anew for every sub-block, which keeps the block tests passing.
+// Every other ramp has quiet gaps of three sub-blocks just past the condition. Windows follow
+// the model, and the model sees tests held, released by the 32 sub-block limit and ended by a
+// quiet sub-block.
+TIC_TEST(qual_tone_hold, TIC_ALL) {
+  const int nc = tb.num_ch();
+  const uint64_t ramp = 4096;
+  const uint64_t ramps = 8;
+  const uint64_t len = tb.window_cycles(12);
+  const int windows = static_cast<int>(ramp * ramps / len);
+  tb.set_cycle_limit((windows + 4) * len + 20000);
+  EstEnv env(tb);
+  const double full = std::ldexp(1.0, tb.data_w() - 1);
+  std::uniform_real_distribution<double> turn(0.0, 2.0 * M_PI);
+  std::vector<double> phases((windows + 4) * len / 8);
+  for (double& p : phases) p = turn(tb.rng());
+  std::normal_distribution<double> noise(0.0, 1.0);
+  uint64_t origin = 0;
+  tb.set_source([&](uint64_t cycle) {
+    Word w;
+    w.valid = true;
+    const uint64_t n = cycle >= origin ? cycle - origin : 0;
+    const uint64_t r = n / ramp % ramps;
+    const uint64_t at = n % ramp;
+    if (r % 2 == 1 && at >= 1888 && at < 2232 && (at - 1888) % 160 < 24) {
+      for (int l = 0; l < kLanes; ++l) w.s[l] = (l % nc) & 1;
+      return w;
+    }
+    // the alternating tone takes half the ramps at NUM_CH 4
+    const double f = nc == 4 && r % 4 >= 2 ? 0.5 / nc : 1.0 / nc;
+    const double a = 0.4 * (1.0 - 0.4 * static_cast<double>(at) / ramp);
+    const double phase = phases[n / 8 % phases.size()];
+    for (int l = 0; l < kLanes; ++l) {
+      const double m = static_cast<double>(16 * cycle + l);
+      const double x = full * (a * std::cos(phase + 2.0 * M_PI * std::fmod(f * m, 1.0)) +
+                               0.4 * std::cos(2.0 * M_PI * std::fmod(0.2013 * m, 1.0))) +
+                       noise(tb.rng());
+      w.s[l] = std::clamp<int32_t>(static_cast<int32_t>(std::lround(x)), tb.sample_min(),
+                                   tb.sample_max());
+    }
+    return w;
+  });
+
+  // frozen at the identity set, so that no offset update lifts the quiet gaps
+  tb.reset(4);
+  origin = tb.cycle();
+  write_ctrl(tb, TIC_MODE_FROZEN, 7);
+  env.verdicts.clear();
+  int judged = 0;
+  uint64_t seen_at = 0;
+  while (judged < windows) {
+    tb.step();
+    WindowVerdict v;
+    if (!settle_verdict(tb, env, seen_at, v)) continue;
+    check_verdict(tb, v, "qual_tone_hold");
+    ++judged;
+  }
+  check_active(tb, env, "qual_tone_hold");
+  tb.clear_source();
+
+  // held trips, releases by the limit and holds ended by a quiet sub-block, per test
+  const std::deque<SubBlockVerdict>& subs = env.stats.sub_blocks;
+  const unsigned bits[2] = {est::kBrToneDc, est::kBrToneAlt};
+  uint64_t held[2] = {};
+  uint64_t released[2] = {};
+  uint64_t quiet_ended[2] = {};
+  for (size_t i = 1; i < subs.size(); ++i) {
+    for (int t = 0; t < 2; ++t) {
+      if (subs[i].held & bits[t]) ++held[t];
+      if (!(subs[i].above_held & bits[t]) || (subs[i].reasons & bits[t])) continue;
+      bool recent = false;
+      for (size_t j = i >= 32 ? i - 32 : 0; j < i; ++j)
+        recent |= (subs[j].reasons & ~subs[j].held & bits[t]) != 0;
+      if ((subs[i - 1].reasons & bits[t]) && !recent) ++released[t];
+      if (subs[i - 1].quiet && recent) ++quiet_ended[t];
+    }
+  }
+  figure("qual_tone_hold num_ch=%d windows=%d sub_blocks=%zu held_dc=%llu released_dc=%llu "
+         "quiet_ended_dc=%llu held_alt=%llu released_alt=%llu quiet_ended_alt=%llu",
+         nc, judged, subs.size(), static_cast<unsigned long long>(held[0]),
+         static_cast<unsigned long long>(released[0]),
+         static_cast<unsigned long long>(quiet_ended[0]),
+         static_cast<unsigned long long>(held[1]), static_cast<unsigned long long>(released[1]),
+         static_cast<unsigned long long>(quiet_ended[1]));
+  for (int t = 0; t < 2; ++t) {
+    // the alternating test trips only at NUM_CH 4
+    if (t == 1 && nc != 4) {
+      TIC_CHECK(held[1] == 0, "%llu alternating holds at NUM_CH %d",
+                static_cast<unsigned long long>(held[1]), nc);
+      continue;
+    }
+    TIC_CHECK(held[t] > 0 && released[t] > 0 && quiet_ended[t] > 0,
+              "stimulus, %s test: %llu held, %llu released by the limit, %llu ended by a quiet "
+              "sub-block",
+              t == 0 ? "DC-class" : "alternating", static_cast<unsigned long long>(held[t]),
+              static_cast<unsigned long long>(released[t]),
+              static_cast<unsigned long long>(quiet_ended[t]));
+  }
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 
