@@ -273,8 +273,8 @@ measurement of a case ends no later than 2^24 samples after normal input
 returns.
 
 ``qual_tone_hold`` fades a tone on its own images against a steady tone at
-0.2013 fs, so that its sub-block ratio falls through the condition of the tone
-test and then through the held threshold. The tone's phase is drawn anew for
+0.2013 fs in ramps of 512 sub-blocks, so that its sub-block ratio falls
+through the condition of the tone test and then through the held threshold. The tone's phase is drawn anew for
 every sub-block, which keeps the block tests passing, so every held sub-block
 changes the window sums. Every other ramp has quiet gaps. The windows are
 checked against the model, and the model must count at least one held trip,
