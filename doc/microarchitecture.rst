@@ -540,7 +540,7 @@ an odd multiple of fs/8, is a use case 4 input, and once the loops have
 converged the qualifier gates either every word of it or none. Within about
 0.0036 fs such a tone trips the DC-class (or alternating) sub-block test in
 every sub-block from its first trip on, and farther out it trips none, so its
-windows are whole. A cold start on a tone up to about 0.0038 fs from the
+windows are whole. A cold start on a tone up to about 0.0039 fs from the
 multiple can stay without an eligible window at ``DATA_W`` 10, because the
 large offsets raise its ratio. The block tests trip only much nearer the
 tone. Every other tone from 0.02 to 0.40 fs is an input of use case 2. This
