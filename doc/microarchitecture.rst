@@ -361,7 +361,8 @@ noise at a quarter of full scale trips most of its sub-blocks. A tone at
 
 A sub-block trips a test when it meets the test's condition or when the test
 is held. A sub-block that does not meet the DC-class condition still trips
-the DC-class test when all of the following are true:
+the DC-class test when all of the following are true, with the thresholds
+sampled for its block:
 
 - ``L^2 >= POW_MIN * 2^14``
 - the sub-block before it tripped the DC-class test
