@@ -44,6 +44,15 @@ ifeq ($(SYN_UNIT),tic_loop)
   export CORE_UTILIZATION = 30
 endif
 
+# Every input of tic_est_ctrl that is registered with no logic in between needs
+# hold buffers against the SDC's 120 ps minimum input delay, more than the
+# flow's CTS repair may insert, so the repair runs after CTS with its own limit.
+ifeq ($(SYN_UNIT),tic_est_ctrl)
+  export SKIP_CTS_REPAIR_TIMING = 1
+  export POST_CTS_TCL = $(TIC_SYN_DIR)/cts_repair.tcl
+  export TIC_CTS_BUFFER_PERCENT = 60
+endif
+
 # the window table of tic_est_fft (512 x 15 bits) is a constant, but the flow
 # counts it as a memory and stops above 4,096 bits
 ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft),)
