@@ -38,18 +38,24 @@ same repository and is described in its own section below.
   bursts) and their neighbours are left out, so pulsed traffic still
   calibrates. Tones on their own images are also caught in sub-blocks of
   8 word slots ahead of the statistics, so a pulsed tone at k fs/NUM_CH is
-  masked too, and the qualifier takes its thresholds once per block.
+  masked too, and the qualifier takes its thresholds once per block. A
+  sub-block tone test that has tripped is held through the slow swing of a
+  steady tone's alias, so such a tone is gated whole or not at all.
 - Offset loop on every eligible window, whose step ramps from 1 down to
   2^-KO (KO 8 at reset) after a cold start, so that it ends on the mean of
   every window since. Gain and skew from a spectral
-  estimator: one block of 512 output samples every 1,024 word clocks is
+  estimator: one block of 512 output samples every 1,024 word clocks,
+  captured at a pseudo-random sub-block offset within its period, is
   windowed (four-term Blackman-Harris) and transformed (256-point complex FFT
   with two butterflies per clock, block scaling and a split stage that writes
   the spectrum in rows), the
   cross-spectrum of every spatial mode is summed with weights that favour bins
   whose image falls where the spectrum is empty, and at the end of each
   estimator epoch a 2 x 2 solve per mode and an inverse mode DFT give the
-  channel steps. A block is dropped when it was measured under another
+  channel steps. For a tone near an odd multiple of fs/(2 NUM_CH), whose
+  mirror image lies under the tone itself, a beat estimate from the
+  covariance of the tone's bin over the epoch's blocks adds that image to
+  its mode before the solve. A block is dropped when it was measured under another
   coefficient set, is in flight at an epoch end, lies in a blind qualifier
   block, or holds an invalid, bypassed or overrange word or a quiet
   sub-block. Cold and tracking steps, leakage, clamps, gain
