@@ -637,7 +637,7 @@ window lasts 1,024 cycles. The rule that cancels such a result is exercised by t
 ``tic_coef`` unit testbench (``window_at_start`` and ``window_inside_run``).
 
 ``cp_solve_some_held`` is reached by ``est_hold_one_mode``, whose noise band,
-16 bins wide around ``3 fs / (2 NUM_CH)``, holds the mode-3 images of its own
+8 bins wide around ``3 fs / (2 NUM_CH)``, holds the mode-3 images of its own
 negative frequencies, so that mode is held and the others are solved. A tone
 there no longer holds the mode, because the beat row observes that image. A block that completes between a window end and the
 verdict of that window has no cover point, because it cannot happen. The

@@ -39,19 +39,19 @@ TIC_TEST(offset_clamp, TIC_ALL) {
   TIC_CHECK(env.errors == 0, "%u observer checks failed", env.errors);
 }
 
-// noise 16 bins wide around 3 fs / (2 NUM_CH) puts the mode-3 images of its negative
+// noise 8 bins wide around 3 fs / (2 NUM_CH) puts the mode-3 images of its negative
 // frequencies inside itself, so the runs that end an epoch hold mode 3 and solve the others.
 // A tone there would not do, because its beat row observes that image. EST_HELD and the
 // active bank follow the models.
 TIC_TEST(est_hold_one_mode, TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
   constexpr unsigned kHeldMode = 3;
   constexpr int kEpochs = 3;
-  constexpr double kBandHalf = 8.0 / 512.0;
+  constexpr double kBandHalf = 4.0 / 512.0;
   EstEnv env(tb);
   AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed());
   adc.randomize(kOffsetRange, kGainRange, kSkewRange);
   const double centre = kHeldMode / (2.0 * tb.num_ch());
-  adc.add_noise_band(centre - kBandHalf, centre + kBandHalf, 0.25, 128);
+  adc.add_noise_band(centre - kBandHalf, centre + kBandHalf, 0.25, 64);
   AdcSource src(tb, adc);
   const uint64_t limit = short_epoch_cycles(tb, kEpochs);
   tb.set_cycle_limit(limit + 4 * tb.window_cycles(12) + 100000);
