@@ -46,8 +46,10 @@ endif
 
 # Every input of tic_est_ctrl that is registered with no logic in between needs
 # hold buffers against the SDC's 120 ps minimum input delay, more than the
-# flow's CTS repair may insert, so the repair runs after CTS with its own limit.
+# flow's CTS repair may insert, so the repair runs after CTS with its own limit,
+# and at 45% utilization detailed placement found no site for its 21,172 buffers.
 ifeq ($(SYN_UNIT),tic_est_ctrl)
+  export CORE_UTILIZATION = 25
   export SKIP_CTS_REPAIR_TIMING = 1
   export POST_CTS_TCL = $(TIC_SYN_DIR)/cts_repair.tcl
   export TIC_CTS_BUFFER_PERCENT = 60
