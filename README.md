@@ -144,20 +144,20 @@ Cold starts with random mismatches over the full offset and gain range and
 ±0.5% skew, seed 1, within 2^24 aggregate samples, target -72 dBFS. A noise
 entry gives the worst probe at its band's centre and edges, and the figure in
 brackets is the worst probe of the row over the whole band from 0.02 to
-0.40 fs. A tone entry gives its own spurs. Each row is one perf test, run as
-`make -C dv run CFG=<build> PERF=1 TEST=<test>` on the RTL of release 1.1,
-whose estimator took one block every 2,048 word clocks, with the RTL equal to
-the model in every case. Apart from `est_grid_tones`,
-`est_near_shared_tones` and `drift`, these perf tests were not run again on
-this RTL, which takes one block every 1,024 word clocks. The bit-exact closed
-loop of the new timeline gives its own figures for the default build in
-`doc/estimator.rst` (Parameters). Bold entries miss the target.
-`est_grid_tones`, `est_near_shared_tones` and `drift` were run on this RTL,
-with tones drawn over the whole band less the blind bands of use case 4
-(0.004 fs either side of a multiple of fs/NUM_CH, and of an odd multiple of
-fs/8 at NUM_CH 4). Release 1.1 gave -92.3 to -94.2, -85.8 to -89.3 and -91.9
-to -97.4 dBFS on `est_grid_tones` and -69.6, -69.2 and -68.9 on `drift`,
-with tones drawn clear of every multiple of fs/(2 NUM_CH).
+0.40 fs. A tone entry gives its own spurs. Each row is one test, run as
+`make -C dv run CFG=<build> PERF=1 TEST=<test>`, with the RTL equal to the
+model in every case. Bold entries miss the target. Tones are drawn over the
+whole band less the blind bands of use case 4 (0.004 fs either side of a
+multiple of fs/NUM_CH, and of an odd multiple of fs/8 at NUM_CH 4).
+
+This RTL, with the capture offset and the beat, ran `est_odd_multiple_tones`
+(a CI test), `est_grid_wide`, `est_grid_tones`, `est_exact_tones` and
+`est_near_shared_tones` at the default and large builds, and
+`est_grid_wide`, `est_grid_tones` and `est_near_shared_tones` at the small
+build. The other rows give earlier releases: `drift` ran on the previous
+release, whose estimator also took one block every 1,024 word clocks but at
+a fixed capture slot, and the rest on release 1.1, whose estimator took one
+block every 2,048 word clocks.
 
 | Test | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
 |---|---|---|---|
