@@ -161,20 +161,23 @@ block every 2,048 word clocks.
 
 | Test | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
 |---|---|---|---|
-| `est_grid_wide`: 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -74.1, -80.4, -85.1, -87.8 (-72.7) | **-63.2**, -78.7, **-72.0**, **-62.9** (-61.5) | -79.8, -87.0, -81.8, -87.6 (-79.9) |
+| `est_grid_wide`: 0.02-0.40, 0.02-0.20, 0.20-0.40, 0.10-0.30 fs | -79.5, -82.1, -86.5, -86.5 (-78.6) | **-63.9**, -72.1, **-69.9**, **-65.7** (-64.1) | -79.5, -80.1, -93.3, -82.7 (-76.5) |
 | `est_grid_fs16`: fs/16 wide at 0.05, 0.10, 0.20, 0.30, 0.37 fs | -90.8, -80.4, -91.0, -88.7, **-67.2** (-67.2) | -80.6, -73.9, -77.0, -78.2, **-65.6** (-65.0) | -77.5, -82.3, -91.2, -84.9, -79.4 (-77.6) |
 | `est_grid_fs64`: the same centres | -88.1, -90.2, -89.0, -91.0, **-53.2** (-53.2) | -82.0, -80.2, -83.6, -82.2, -73.2 (-60.2) | -96.2, -94.9, -93.3, -95.4, **-60.8** (-60.8) |
 | `est_grid_fs256`: the same centres | -89.0, -90.0, -92.6, -90.8, -78.8 (-75.3) | -79.9, -81.4, -82.6, -80.2, -79.2 (-64.4) | -94.9, -94.8, -91.7, -94.1, -73.5 (-73.5) |
-| `est_grid_tones`: four tones drawn over the band | -91.9 to -94.5 | -86.0 to -88.6 | -89.4 to -101.4 |
-| `est_near_shared_tones`: fs/16 - 0.00057, fs/16 + 0.00099, 3 fs/16 + 0.00105, 5 fs/16 - 0.00057, 5 fs/16 - 0.00053 (default), 5 fs/32 - 0.00057, 5 fs/32 - 0.00053 (large), then six tones drawn within 0.0045 fs of odd multiples of fs/(2 NUM_CH) | **-40.2**, **-51.7**, **-47.5**, **-48.1**, **-53.7**; drawn **-43.9**, -79.1 to -93.6 | use case 4 hold on the draws in a blind band: **two of six move gain and skew by 484 and 117, and 247 and 44 units** | **-46.2**, **-56.4**; drawn **-43.1**, -86.5 to -98.5 |
-| `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | -75.5, -85.8, -87.6 | not applicable | **-55.3**, **-44.9**, **-59.3**, -79.1, -83.5, -92.6 |
+| `est_grid_tones`: four tones drawn over the band | -92.1 to -95.7 | -86.8 to -90.3 | -79.9 to -98.1 |
+| `est_near_shared_tones`: fs/16 - 0.00057, fs/16 + 0.00099, 3 fs/16 + 0.00105, 5 fs/16 - 0.00057, 5 fs/16 - 0.00053 (default), 5 fs/32 - 0.00057, 5 fs/32 - 0.00053 (large), then six tones drawn within 0.0045 fs of odd multiples of fs/(2 NUM_CH) | -91.4, -86.4, -93.8, -95.3, -95.7; drawn -80.0 to -95.4 | use case 4 hold on the draws in a blind band: **one of six (3 fs/8 + 0.00395) moves gain and skew by 224 and 39 units**, 3 fs/8 - 0.00359 holds (13 and 5) | -99.1, -94.8; drawn -79.9 to -94.8 |
+| `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | -87.2, -84.1, -83.7 | not applicable | -87.5, -86.4, -84.6, -84.0, -82.7, -90.3 |
+| `est_odd_multiple_tones` (CI): the tones of the failing case near odd multiples of fs/(2 NUM_CH), 0.06192, 0.06347, 0.18854, 0.31194, 0.31196 and 0.188309 fs (default), 0.03067, 0.03222, 0.09479, 0.15569 and 0.15571 fs (large) | -92.7, -93.7, -83.1, -95.2, -91.0, -86.5 | not applicable | -97.3, -98.6, -88.9, -92.3, -93.5 |
 | `converge_noise_cold`, worst probe over the band | -77.0 | **-67.1** | -77.0 |
 | `converge_noise_cold_sched`: KG and KS 2 from EST_EPOCH 12, 3 from 18 | -82.2 | **-64.8** | -89.6 |
 | `converge_pulsed` | -89.3 | -86.7 | -86.7 |
 | `drift` (use case 3, target -66), worst over the ramp | -75.3 | -74.4 | -73.5 |
 
 Seeds 2 and 3 draw other mismatches, tones and noise (`SEED=2` and `SEED=3`
-on the same command), each row on the RTL of its row above:
+on the same command). The rows of `est_grid_tones`, `est_near_shared_tones`
+and `est_exact_tones` at the default and large builds were run on this RTL,
+and the rest give the releases of the matching rows above:
 
 | Test | Seed | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
 |---|---|---|---|---|
@@ -186,12 +189,12 @@ on the same command), each row on the RTL of its row above:
 | `est_grid_fs64` | 3 | -91.0, -90.6, -86.0, -90.7, **-47.0** (-47.0) | -81.9, -78.1, -82.9, -78.9, -73.9 (-64.0) | -95.8, -91.8, -97.9, -98.6, **-51.5** (-51.5) |
 | `est_grid_fs256` | 2 | -92.7, -90.3, -87.4, -86.8, -72.8 (-72.6) | -76.0, -78.5, -82.8, -83.2, -79.5 (-58.3) | -95.8, -94.7, -93.0, -95.7, -74.8 (-74.7) |
 | `est_grid_fs256` | 3 | -91.2, -91.8, -88.0, -89.3, -88.6 (-78.8) | -78.8, -78.4, -76.8, -80.0, -77.8 (-61.2) | -92.8, -91.7, -93.3, -94.1, -76.7 (-76.7) |
-| `est_grid_tones` | 2 | **-35.7** (0.188309 fs), -93.3 to -99.9 | -82.3 to -88.7 | -90.3 to -98.4 |
-| `est_grid_tones` | 3 | -89.9 to -96.3 | -84.8 to -91.9 | -93.0 to -96.1 |
-| `est_near_shared_tones` | 2 | **-38.6**, **-55.0**, **-47.2**, **-47.5**, **-34.3**; drawn **-47.6**, -89.1 to -97.1 | held within the limits; -87.8, -88.0 outside the bands | **-47.0**, **-49.3**; drawn **-47.9**, -91.5 to -99.9 |
-| `est_near_shared_tones` | 3 | **-37.9**, **-50.6**, **-49.9**, **-43.5**, **-50.0**; drawn **-43.0**, **-45.3**, -92.6 to -94.4 | held within the limits; -87.1, -88.2 outside the bands | **-50.3**, **-46.2**; drawn **-44.1**, **-52.4**, -95.6 to -97.7 |
-| `est_exact_tones` | 2 | -82.5, -86.9, -84.0 | not applicable | **-66.5**, **-63.4**, -83.8, -81.8, -89.2, -90.2 |
-| `est_exact_tones` | 3 | -89.1, -86.0, -88.3 | not applicable | **-66.2**, -85.3, -86.4, -81.9, -81.4, -90.4 |
+| `est_grid_tones` | 2 | -90.5 (0.188309 fs), -93.4 to -97.1 | -82.3 to -88.7 | -95.1 to -98.0 |
+| `est_grid_tones` | 3 | -87.6 to -96.2 | -84.8 to -91.9 | -94.8 to -98.5 |
+| `est_near_shared_tones` | 2 | -97.1, -96.7, -84.7, -90.6, -88.3; drawn -86.1 to -96.4 | held within the limits; -87.8, -88.0 outside the bands | -97.7, -95.0; drawn -84.7 to -98.9 |
+| `est_near_shared_tones` | 3 | -97.2, -84.1, -85.4, -93.5, -93.5; drawn -80.4 to -94.1 | held within the limits; -87.1, -88.2 outside the bands | -87.7, -95.6; drawn -87.4 to -98.3 |
+| `est_exact_tones` | 2 | -84.2, -83.5, -82.7 | not applicable | -83.7, -81.2, -84.0, -82.8, -82.4, -88.4 |
+| `est_exact_tones` | 3 | -84.9, -86.3, -86.5 | not applicable | -90.8, -83.1, -84.8, -87.9, -82.8, -90.5 |
 | `converge_noise_cold` | 2 | -78.4 | **-54.8** | -84.6 |
 | `converge_noise_cold` | 3 | -78.4 | **-56.0** | -78.5 |
 | `converge_noise_cold_sched` | 2 | -80.0 | -72.3 | -86.2 |
@@ -271,36 +274,31 @@ minutes on the default build beside other runs.
     frequencies where the loop converged, on wide bands and in
     `converge_noise_cold` and `converge_noise_cold_sched`, as the study also
     found.
-  - Tones whose images share bins miss the target at NUM_CH 16: fs/32 at
-    every seed (-55.3 to -66.5 dBFS), 3 fs/32 at seeds 1 and 2 and 5 fs/32
-    at seed 1. Neither a joint solve nor a hold of the modes that share bins
-    is built (DR-20). The four-term Blackman-Harris window made the seed 1
-    figures worse than the Blackman window (-64.4, -65.5 and -67.8 dBFS
-    before). Exact fs/16, 3 fs/16 and 5 fs/16 at NUM_CH 8 pass at the three
-    seeds, but the bit-exact closed loop (`closed_loop --tone 0.0625 --seed
-    N` of `make -C dv/modelrun`) gives -31.6 to -83.8 dBFS for fs/16 at
-    seeds 2 to 6, which draw other mismatches than the perf test.
-- A tone within about 0.001 fs of an odd multiple of fs/(2 NUM_CH) misses
-  use case 2 at NUM_CH 8 and 16. Its images through two modes, and one of
-  them under the tone itself, lie under one main lobe of the 512-sample
-  block, so neither the per-mode solve nor the joint fit of
-  `doc/estimator.rst` (Coupled modes) can null them. `est_near_shared_tones`
-  (perf, seeds 1 to 3) leaves -34.3 to -55.0 dBFS on every such tone at the
-  default build and -43.1 to -56.4 at the large build, and -79.1 to -99.9
-  on every tone 0.0015 fs or more away. `est_grid_tones` at seed 2 draws
-  0.188309 fs (3 fs/16 + 0.00081) and leaves -35.7 dBFS at the default
-  build. In double precision a pseudo-random capture offset together with a
-  beat estimate of the image under the tone meets -72 dBFS on every such
-  tone that was run, -77.3 dBFS at worst (`make -C dv/study joint
-  JOINT=odd SET=beat`, `doc/estimator.rst`, Tones near an odd multiple).
-  Its RTL and bit-exact model are not built.
-- At NUM_CH 4 the sub-block test stops tripping about 0.0035 fs from an odd
-  multiple of fs/8, inside its 0.004 fs blind band. `est_near_shared_tones`
-  (perf, small build, seed 1) moved gain by 484 and skew by 117 units on
-  0.371414 fs (3 fs/8 - 0.00359), and by 247 and 44 on 0.378952 fs
-  (3 fs/8 + 0.00395), against limits of 157 and 13, with every window under
-  them eligible. The other draws in a blind band over seeds 1 to 3 moved at
-  most 23 and 5, and the spur target returned after every case.
+  - Exact odd multiples of fs/(2 NUM_CH), whose images share bins, now
+    meet the target at seeds 1 to 3 (`est_exact_tones`, -81.2 to -90.8 dBFS
+    at the large build), because the beat observes the image under the tone.
+    The joint solve of the modes that share bins is not built (DR-20).
+- A steady tone between about 0.0036 and 0.004 fs from a multiple of
+  fs/NUM_CH (at NUM_CH 4 also of an odd multiple of fs/8) lies inside its
+  stated blind band, but once the loops have converged the sub-block test no
+  longer trips on it, so its windows are accepted whole, and the estimator
+  moves gain and skew on it, because its double frequency lies within about
+  4 bins of a mode shift. `hold_band_edge` (CI) fails on two of its five
+  tones: fs/8 - 0.00387 at (4, 10, 7) moves skew by 16 units, and
+  fs/16 + 0.00383 at (16, 14, 23) skew by 41 and gain by 48, against limits
+  of 13 and 157, with every spur below -88 dBFS. `est_near_shared_tones`
+  (perf, small build, seed 1) moves gain by 224 and skew by 39 units on
+  3 fs/8 + 0.00395. The tone of the failing case, fs/4 - 0.00357 at the
+  default build, and 3 fs/8 - 0.00359 at the small build are now gated whole
+  and move nothing. Two designs were tried against the rest. The hold of a
+  tripped sub-block test (built) makes the gating of a steady tone all or
+  nothing. A lower trip level, tried in a closed-loop copy of the bit-exact
+  model, gates converged tones out to 0.0042 fs, but it keeps cold starts at
+  DATA_W 10 without an eligible window out to 0.0044 to 0.0046 fs and trips
+  88% of the sub-blocks of wideband noise at a cold start at NUM_CH 16, and
+  with a second condition on consecutive sub-blocks the edge keeps less than
+  0.0001 fs on either side and bursts shorter than two sub-blocks no longer
+  trip. Neither was taken.
 - A coherent tone within about 0.0035 fs of a multiple of fs / (2 NUM_CH)
   can still bias a mode, because the edge of its main lobe falls on pairs
   with a weight. `tone_bias --scan` (`make -C dv/modelrun bias`, one epoch on
@@ -314,19 +312,21 @@ minutes on the default build beside other runs.
   dBFS with it. The phase sweep was not repeated with the four-term
   Blackman-Harris window.
 - Use case 4 is missed on alternating tones at NUM_CH 8 and 16. The
-  qualifier passes an odd multiple of fs/(2 NUM_CH) there, and the estimator
-  holds none of the modes whose images share its bins (DR-20). `hold_all`
-  (perf, seed 1) moved gain by up to 20,157 and skew by up to 1,937 units at
-  the default build (fs/16, 3 fs/16 and 5 fs/16, not 7 fs/16) and by up to
-  22,854 and 1,982 at the large build (every odd multiple of fs/32), against
-  limits of 157 and 13. Every other blind input stays within the limits,
-  the spur target returned within 2^24 samples after every case (worst
-  -76.9 dBFS), and the small build passes the whole test.
-- The use case 2 tables above and the perf figures below are those of the
-  2,048-slot estimator of release 1.1. On this RTL only the default build's
-  drift tests were run: `drift_noise_wide` (0.02 to 0.40 fs) and
-  `drift_noise_fs16` (fs/16 wide at 0.20 fs) stay at -68.6 and -80.0 dBFS
-  at worst over their 2^25 samples, against -66 (perf). The study at 1,024
+  qualifier passes an odd multiple of fs/(2 NUM_CH) there, and a single tone
+  leaves combinations of the modes that share its bins unobservable, so the
+  loops drift along them. The beat observes the image under the tone but
+  does not remove that freedom. `hold_all` (perf, seed 1) moves gain by up to
+  20,166 and skew by up to 1,935 units at the default build (fs/16, 3 fs/16
+  and 5 fs/16, not 7 fs/16) and by up to 22,875 and 1,969 at the large build
+  (every odd multiple of fs/32), against limits of 157 and 13. Every other
+  blind input stays within the limits, the spur target returned within 2^24
+  samples after every case (worst -76.0 dBFS), and the small build passes
+  the whole test.
+- Apart from the rows that Use case 2 on the RTL names, the use case 2
+  tables above and the perf figures below were not run again on this RTL.
+  On the previous release `drift_noise_wide` (0.02 to 0.40 fs) and
+  `drift_noise_fs16` (fs/16 wide at 0.20 fs) stayed at -68.6 and -80.0 dBFS
+  at worst over their 2^25 samples at the default build, against -66 (perf). The study at 1,024
   slots (`make study`, `doc/estimator.rst`) finds no reset values that meet
   every target: longer epochs with half steps give use case 2 its 6 dB of
   margin but leave the tone drift at -65.0 to -65.8 dBFS, and on noise no
@@ -372,7 +372,11 @@ minutes on the default build beside other runs.
   `est_two_tone_on_mode`, and at the large build `cold_offset_range_large`
   and `cold_offset_range_on_mode`. `est_full_step_w20` was run again after
   its cycle limit was raised, alone at each build. Every other perf test
-  passed. `est_near_shared_tones`, added since, fails at every build.
+  passed. That was on release 1.1, and `make perf` was not run whole on this
+  RTL. Of the perf tests run on it, `est_near_shared_tones` passes at the
+  default and large builds and fails at the small build (above), and
+  `est_grid_wide` at the small build and `hold_all` at the default and large
+  builds fail as listed.
 - Layout (`make pnr UNIT=<unit>`, default build, WC and BC). The reset is
   timed in every step with the SDC's input delays, and `make pnr` also
   reports the worst slack of the paths from `i_rst_n` on the routed
