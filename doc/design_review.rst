@@ -336,17 +336,20 @@ timeline, and its figures are in :doc:`estimator`.
    * - DR-20 tones whose images share bins
      - A tone at exactly fs/16 at NUM_CH 8 puts the images of two modes on one
        bin, and separate solves with a full step flip the spur.
-     - serious, open
-     - Neither a joint solve nor a hold. The weights are zero on every bin
-       within 2 bins of a tone, so the tone's own product stays out of the sums,
-       and half steps follow the cold epochs. Exact fs/16, 3 fs/16 and 5 fs/16
-       meet the target at seed 1 (-75.5, -85.8 and -87.6 dBFS), but the
-       bit-exact closed loop (``closed_loop --tone 0.0625 --seed N``) gives
-       -31.6 to -83.8 dBFS for exact fs/16 at seeds 2 to 6, because modes 3
-       and 4 put their images on the same bins (known issue). At NUM_CH 16
-       fs/32, 3 fs/32 and 5 fs/32 reach only -55.3, -44.9 and -59.3 dBFS at
-       seed 1, against -64.4, -65.5 and -67.8 with the Blackman window, and
-       7 fs/32 to 11 fs/32 reach -79.1 to -92.6 dBFS. A hold
+     - serious, mended for use case 2, open for use case 4
+     - The capture offset and the beat (:doc:`estimator`, Capture offset and
+       Beat) observe the image that lies under the tone, so exact odd
+       multiples of fs/(2 NUM_CH) and tones within about one bin of them
+       converge: ``est_exact_tones`` gives -81.2 to -90.8 dBFS at the large
+       build and -82.7 to -87.2 at the default build over seeds 1 to 3, and
+       ``est_odd_multiple_tones`` -83.1 to -98.6 dBFS, where the per-mode
+       solve alone left -44.9 to -66.5 and -32.3 to -53.9 dBFS. A single tone
+       still leaves combinations of the modes that share its bins
+       unobservable, so from an exact correction the loops drift along them
+       on alternating tones at NUM_CH 8 and 16 (``hold_all``, known issue).
+       Neither a joint solve nor a hold is built. The weights are zero on
+       every bin within 2 bins of a tone, so the tone's own product stays out
+       of the sums, and half steps follow the cold epochs. A hold
        on coherent mirror bins held ordinary tones in the integer arithmetic
        and was dropped. A coherent tone within about 0.0055 fs of a multiple
        of fs / (2 NUM_CH) also biased a mode through its product with its own
@@ -362,7 +365,8 @@ timeline, and its figures are in :doc:`estimator`.
        coherent tones biased above -80 dBFS at NUM_CH 16 and 27 at NUM_CH 8
        (95 and 48 with the Blackman window), each with twice the tone within
        3.6 bins of a mode shift.
-     - ``est_exact_tones`` (perf, default and large builds, seed 1), ``make -C
+     - ``est_exact_tones`` (perf, default and large builds, seeds 1 to 3),
+       ``est_odd_multiple_tones``, ``hold_all`` (perf), ``make -C
        dv/modelrun``, ``make -C dv/modelrun bias``, ``est_hold_one_mode``,
        ``est_grid_tones`` (perf, large build)
    * - DR-21 CONVERGED before gain and skew move
