@@ -202,7 +202,8 @@ builds a test is restricted to; the other tests run in all three.
      - ``converge_tone``, ``adc_bandwidth_spur``, ``hold_short``
      - default
    * - convergence
-     - ``hold_band_edge``, ``converge_band_edge``
+     - ``hold_band_edge`` (default, smallest), ``converge_band_edge``,
+       ``hold_band_edge_accepted`` (perf)
      - all
    * - convergence
      - ``converge_extreme``, ``hold_pulsed_tone`` (perf)
@@ -308,7 +309,10 @@ and the differentiator coefficients with gain and skew of zero mean, and each
 channel's derivative is taken from its gain-corrected neighbours. The active
 bank is read in every window for 2^24 aggregate samples, and no coefficient may
 move from the exact correction by more than the hold limits. A tone that the
-blind band leaves out is run as a use case 2 cold start instead.
+blind band leaves out is run as a use case 2 cold start instead. The tones
+within 0.0036 fs of the multiple, which the sub-block test gates whole, are
+run by ``hold_band_edge``, and the others, which it accepts whole, by
+``hold_band_edge_accepted`` (perf), which fails (README, known issues).
 ``converge_band_edge`` runs use case 2 cold starts on tones about two bins of
 the spur FFT beyond the blind band around the same centres, on the side of
 each edge tone, and each must meet -72 dBFS after 2^24 samples.
