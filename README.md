@@ -284,7 +284,7 @@ minutes on the default build beside other runs.
   longer trips on it, so its windows are accepted whole, and the estimator
   moves gain and skew on it, because its double frequency lies within about
   4 bins of a mode shift. `hold_band_edge_accepted` (perf) fails on two of
-  its three tones: fs/8 - 0.00387 at (4, 10, 7) moves skew by 16 units, and
+  its three tones: fs/8 - 0.00387 at (4, 10, 7) moves skew by 14 units, and
   fs/16 + 0.00383 at (16, 14, 23) skew by 41 and gain by 48, against limits
   of 13 and 157, with every spur below -88 dBFS. `est_near_shared_tones`
   (perf, small build, seed 1) moves gain by 224 and skew by 39 units on
