@@ -130,10 +130,10 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 500, 480, 440 | 900 | `make -C dv/unit/est_xspec test` |
 | cycles: weight forming, NUM_CH 4, 8, 16 | 1,416, 1,340, 1,236 | `T_form` of the specification, exactly | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 265, 517, 1,213 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
-| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 10 min 20 s beside the CI tests and coverage, the others at most 2 min 12 s | all pass | `make formal` |
+| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 8 min 27 s beside the CI tests and coverage, the others at most 1 min 49 s | all pass | `make formal` |
 | the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 5 min 50 s | all pass | `make formal-full` |
 | the tests not limited to a CI build, at the nine sets of the sweep, release 1.1 (not run on this release) | 56 of 56 at each set | all pass | `make sweep` |
-| RTL line and branch coverage, three CI builds | 99.1% and 98.4% (with the equalizer's, 99.2% and 98.3% of rtl/) | 90% | `make coverage` |
+| RTL line and branch coverage, three CI builds | 98.3% and 97.6% (with the equalizer's, 98.5% and 97.6% of rtl/) | 90% | `make coverage` |
 | cover points of the test plan | 59 of 59 hit | all | `make coverage` |
 | synthesized default build in Icarus from unknown state | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles, in 85 minutes beside other runs | both checks pass | `make gates` |
 | planted faults (deliberate test bugs on copies) | 50 killed, 1 proven equivalent, 2 waived of 53 (three rows left the table with their lines in the rewritten estimator) | all killed or proven equivalent, at most 2 waived | `make mutants` |
