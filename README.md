@@ -220,9 +220,10 @@ it, so the `tic_stats` figure includes its estimator modules. The reset
 `syn/constraint.sdc` and no timing exception. In the synthesized netlist its
 paths run through the fanout buffers that ABC places in each unit, without
 wires, so the two `i_rst_n` rows are estimates, and `make pnr` gives the
-reset's figures of a laid-out unit. The default build of this release was
-synthesized (`make synth-set-8-12-15`), and the last column gives release
-1.1 for comparison. The largest build was not
+reset's figures of a laid-out unit. The table gives the default build of
+the previous release (`make synth-set-8-12-15`), before the capture offset,
+the beat and the qualifier's hold, which were not synthesized whole; the
+last column gives release 1.1 for comparison. The largest build was not
 synthesized again; at release 1.1 it had 739,577 cells with every slack
 positive.
 
