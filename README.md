@@ -136,7 +136,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | RTL line and branch coverage, three CI builds | 98.3% and 97.6% (with the equalizer's, 98.5% and 97.6% of rtl/) | 90% | `make coverage` |
 | cover points of the test plan | 59 of 59 hit | all | `make coverage` |
 | synthesized default build in Icarus from unknown state | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles, in 85 minutes beside other runs | both checks pass | `make gates` |
-| planted faults (deliberate test bugs on copies) | 50 killed, 1 proven equivalent, 2 waived of 53 (three rows left the table with their lines in the rewritten estimator) | all killed or proven equivalent, at most 2 waived | `make mutants` |
+| planted faults (deliberate test bugs on copies) | 55 killed, 1 proven equivalent, **3 waived** of 59 (six rows drawn from the lines of the capture offset, the beat and the qualifier's hold, one of them waived as equivalent by reasoning) | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
 ### Use case 2 on the RTL
 
@@ -441,9 +441,14 @@ minutes on the default build beside other runs.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
-- `.ci/run` took 82 minutes on a clean clone with an empty HOME, beside two
-  layout runs, against an aim of about half an hour (58 minutes alone at the
-  previous release). The planted faults take about 30 minutes of it, because every
+- `.ci/run` took 61 minutes on a clean clone with an empty HOME, beside
+  three layout runs, against an aim of about half an hour (26 minutes beside
+  two layouts at the previous release). Mutant M085 (the count of the
+  alternating test's hold) is waived, not proven: counting up from 32 in
+  six bits reaches 0 after the same 32 steps as counting down, but
+  `mutants.py equiv` did not finish in 20 minutes, and the unit bench of
+  `tic_est_ctrl` now takes about 8 minutes, most of it one case that fills
+  the 16-bit beat count, which each of its mutant rows pays again. The planted faults take about 30 minutes of it, because every
   equalizer row builds the whole equalizer, and the equalizer's basis bench
   about 14 minutes, most of it in compiling the largest build.
 - The uncut swap proof has finished in 2 to 6 minutes in six runs (5 min
