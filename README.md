@@ -381,41 +381,50 @@ minutes on the default build beside other runs.
 - Layout (`make pnr UNIT=<unit>`, default build, WC and BC). The reset is
   timed in every step with the SDC's input delays, and `make pnr` also
   reports the worst slack of the paths from `i_rst_n` on the routed
-  database with its extracted parasitics. The units laid out on this RTL
-  route with 0 DRC errors and no negative slack:
+  database with its extracted parasitics. The units below route with 0 DRC
+  errors and no negative slack. `tic_qual` and `tic_est_weight` changed in
+  this release and were laid out again on its RTL. The other rows are of the
+  previous release, and the RTL of those units is unchanged but for the new
+  types and tables of the packages, which they do not use.
 
   | Unit | Nets | Setup / hold | From `i_rst_n`, WC setup / hold | BC setup / hold |
   |---|---|---|---|---|
   | `tic_coef` | 9,535 | +837.9 / +32.0 ps | +1,404.0 / +58.5 ps | +1,767.5 / +74.7 ps |
   | `tic_regs` | 12,423 | +25.4 / +45.1 ps | +741.5 / +111.5 ps | +983.7 / +110.3 ps |
-  | `tic_qual` | 35,005 | +819.7 / +22.0 ps | +1,670.0 / +85.6 ps | +1,905.2 / +75.9 ps |
+  | `tic_qual` | 36,148 | +881.4 / +21.4 ps | +1,672.7 / +51.4 ps | +1,895.0 / +64.5 ps |
   | `tic_ingest` | 38,707 | +847.2 / +34.5 ps | +1,734.4 / +92.4 ps | +1,946.8 / +74.6 ps |
   | `tic_diff` at (4, 12, 7) | 65,463 | +593.9 / +18.7 ps | +1,664.4 / +129.1 ps | +1,921.1 / +87.1 ps |
   | `tic_est_fft` | 46,167 | +969.0 / +23.9 ps | +1,949.6 / +114.8 ps | +2,068.1 / +83.9 ps |
-  | `tic_est_weight` | 14,602 | +1,223.3 / +28.6 ps | +1,907.5 / +33.9 ps | +2,003.2 / +60.9 ps |
+  | `tic_est_weight` | 20,017 | +1,004.6 / +29.3 ps | +1,772.3 / +109.6 ps | +1,984.1 / +75.6 ps |
 
   The worst setup path of `tic_regs` runs from `i_paddr` to `o_pslverr`
   within the 1,200 ps that the SDC leaves inside the block. `tic_diff` is laid
-  out only at (4, 12, 7) (`make pnr UNIT=tic_diff UNIT_PARAMS=4-12-7`). The
-  other units have no layout with the reset timed. The transform `tic_est_fft`, which
-  missed hold by 3.9 ps at BC on a path to the write data of its macro at the
-  previous release, meets hold in this run with the same flow configuration. The first layout of `tic_est_ctrl` (`make pnr
-  UNIT=tic_est_ctrl`) stops in the hold repair of the clock-tree step
-  (RSZ-0060, the buffer limit, after 13,103 hold buffers) with -97.5 ps
-  left on the paths from `i_s` into the capture data register, against the
-  SDC's minimum input delay of 120 ps. It was not run again.
+  out only at (4, 12, 7) (`make pnr UNIT=tic_diff UNIT_PARAMS=4-12-7`).
   `tic_est_weight` is laid out at 30% core utilization (`syn/unit.mk`),
   because at 45% the detailed placement of global-route repair found no site
-  for four of its buffers (DPL-0036). `tic_est_xspec` and the rest of
-  `tic_stats` have never been laid out, because `tic_stats` whole
-  reached 19.7 GB in the detailed router at release 1.0. `tic_loop` passes
-  placement, clock tree and global routing, but at the previous release its
-  detailed routing still had 6,036 violations at 60% of its second pass
-  after about two and a half hours and was stopped there. Synthesized alone at 3.0 ns (the synthesis step of
+  for four of its buffers (DPL-0036). The first layout of `tic_est_ctrl`, at
+  the previous release, stopped in the hold repair of the clock-tree step (RSZ-0060, the buffer limit, after
+  13,103 hold buffers), because every input that it registers with no logic
+  in between needs hold buffers against the SDC's minimum input delay of
+  120 ps. The repair now runs after the clock tree with a limit of 60% of the
+  instances (`syn/cts_repair.tcl`). At 45% utilization it inserted 21,172
+  hold buffers and detailed placement then found no site for them
+  (DPL-0036). At 25% it inserted 27,211, passed placement, and was still in
+  the congestion iterations of global routing after an hour when this
+  release was cut, so `tic_est_ctrl` has no layout. The first layout of
+  `tic_est_xspec` passed placement and the clock tree, and the incremental global routing of its repair had not finished after
+  three hours, so it has no layout either. The rest of `tic_stats` has never been laid out, because `tic_stats` whole
+  reached 19.7 GB in the detailed router at release 1.0. `tic_loop`, whose
+  solve changed, has no layout. At 45% utilization its detailed routing still
+  had 6,036 violations at 60% of its second pass after about two and a half
+  hours at the previous release. At 30% (`syn/unit.mk`) in this release it
+  reached 16.6 GB and 3,266 violations at 30% of its first pass after 12
+  minutes, and it was stopped there to leave memory for the other units. The
+  gate-level check (`make gates`) and the synthesis of the whole block were
+  not run on this RTL. Synthesized alone at 3.0 ns (the synthesis step of
   `make pnr UNIT=tic_est_fft`) `tic_est_fft` has 45,575 cells and
   +1,091.4 ps of setup slack at NUM_CH 8 and 46,360 cells and +1,209.7 ps
-  at NUM_CH 16, with one `fakeram7_64x256`. The largest build (16, 14, 23)
-  was not synthesized again on this RTL.
+  at NUM_CH 16, with one `fakeram7_64x256`.
 - Noise that covers a multiple of fs/NUM_CH bounds any unbiased estimate of
   the offset line there at -69.2, -63.2 and -57.2 dBFS for bands fs/16,
   fs/64 and fs/256 wide after 2^24 samples, and the 7-tap differentiator
