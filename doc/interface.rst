@@ -739,7 +739,7 @@ timeline in :doc:`estimator`.
      - slot 2,113, after its completion
    * - EST_HELD
      - run that ends an epoch
-     - ``t0 + V + 167``, ``t0 + V + 395`` and ``t0 + V + 1,043`` at ``NUM_CH``
+     - ``t0 + V + 232``, ``t0 + V + 464`` and ``t0 + V + 1,120`` at ``NUM_CH``
        4, 8 and 16
 
 Reading several registers that describe one window can straddle a swap or a
