@@ -637,8 +637,9 @@ block captured after the forming. It is not valid after reset. Its phase
 factor ``exp(j pi (2 b - m L))`` is 1, because ``m L`` is even, so the factor
 ``conj(D(b - f1)) / D(b - f1 + e)`` that turns ``z`` below into ``H`` is the
 real ``R(x) / R(e - x)`` in units of the tables, with ``e`` and ``x`` in
-bins. Noise forms no line, since no bin of it stands 18 dB above its
-neighbours three bins away.
+bins. A band of noise up to about two bins wide can pass these tests, so the
+context alone does not tell a tone from narrow noise. The beat row tells them
+apart by the steadiness of ``|Y(b)|^2`` (Beat row).
 
 Products
 ~~~~~~~~
@@ -649,18 +650,19 @@ When the context in force is valid, the pass of every block takes
 .. code-block:: text
 
    pre = Yre^2 - Yim^2        pim = 2 Yre Yim        q = Yre^2 + Yim^2
-   tre = (pre q) >>> 16       tim = (pim q) >>> 16
+   tre = (pre q) >>> 16       tim = (pim q) >>> 16       tq = (q q) >> 16
 
-``q`` is below ``2^30``, ``pre`` and ``pim`` below ``2^30`` in magnitude, and
-``tre`` and ``tim`` below ``2^44`` in magnitude. They are held with the
+``q`` is below ``2^30``, ``pre`` and ``pim`` below ``2^30`` in magnitude,
+``tre`` and ``tim`` below ``2^44`` in magnitude, and ``tq`` is below
+``2^44``. They are held with the
 block's other sums and its exponent ``E`` until its completion. When the
 context is not valid, the block has no beat values.
 
 Sums
 ~~~~
 
-The beat keeps five 64-bit signed sums ``BPre``, ``BPim``, ``BQ``, ``BTre``,
-``BTim`` and a 16-bit count ``BN``, at window level and at epoch level, under
+The beat keeps six 64-bit signed sums ``BPre``, ``BPim``, ``BQ``, ``BTre``,
+``BTim``, ``BTq`` and a 16-bit count ``BN``, at window level and at epoch level, under
 the rules of ``U``: taken only from used blocks, folded at an eligible verdict
 and cleared at every verdict, cleared with the epoch sums, and cleared at a
 restart. All are kept at one reference exponent ``Er``. ``Er`` is not set
@@ -671,7 +673,7 @@ Then, with ``dE = E - Er``, when ``|dE| <= 3``:
 .. code-block:: text
 
    BPre_win = sat64(BPre_win + sh(pre, -2 dE))      BPim, BQ alike with pim, q
-   BTre_win = sat64(BTre_win + sh(tre, -4 dE))      BTim alike with tim
+   BTre_win = sat64(BTre_win + sh(tre, -4 dE))      BTim, BTq alike with tim, tq
    BN_win   = min(65535, BN_win + 1)
 
 and a block with ``|dE| > 3`` adds nothing. The fold into the epoch sums uses
@@ -703,13 +705,17 @@ Beat row
 
 Before it normalises any mode, the run takes the beat context that was in
 force for the epoch's blocks and the epoch's beat sums. The row is formed
-when the context is valid, ``BN >= 2``, ``BQ > 0`` and ``S0 > 0`` of mode
-``k``:
+when the context is valid, ``BN >= 2``, ``BQ > 0``, ``S0 > 0`` of mode ``k``
+and the line is steady:
 
 .. code-block:: text
 
    s    = max(lo(BQ) - 29, 0)
    q'   = sh(BQ, s)                          below 2^30
+   u    = sh(BTq, 2 s - 16)
+   eu   = max(lo(u OR 1) - 30, 0)
+   um   = sh(u, eu)                          below 2^31
+   steady when 8 BN um 2^eu < 9 q' q'        exact
    p'   = sh(BP, s)                          each part
    t    = sh(BT, 2 s - 16)                   each part
    et   = max(lo(|Re t| OR |Im t| OR 1) - 30, 0)
@@ -741,6 +747,15 @@ change. ``z = cov / den`` is
 ``H D(b - f1 + e) / conj(D(b - f1))``, so ``H = z F``. The row is the pair that
 the image would make at ``nu`` with the weight ``S0`` of its mode. When the
 row is not formed the run is the per-mode solve below unchanged.
+
+The steadiness test compares ``BN sum q^2`` with ``(sum q)^2``. The ratio is
+at least 1 and is 1 for a constant ``|Y(b)|^2``. The image of a steady tone
+swings ``q`` by about ``2 |H|`` of its mean, which keeps the ratio within
+``1 + 2 |H|^2`` of 1, far below the limit of 9/8 at any mismatch of the
+requirements. Band-limited noise gives ``Y(b)`` a complex Gaussian value in
+each block, whose ``q`` is exponentially distributed with a ratio near 2.
+For such a ``Y(b)`` the covariance is not ``H`` times the kernel factor
+above, and a row would move the mode away from its solution.
 
 Normalisation and hold
 ~~~~~~~~~~~~~~~~~~~~~~

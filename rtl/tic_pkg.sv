@@ -319,7 +319,8 @@ package tic_pkg;
     SUM_BQ   = 4'd9,
     SUM_BTRE = 4'd10,
     SUM_BTIM = 4'd11,
-    SUM_BN   = 4'd12
+    SUM_BN   = 4'd12,
+    SUM_BTQ  = 4'd13
   } est_sum_e;
 
   // beat: line found in the last EST_BEAT_FORM cycles of weight forming
@@ -337,6 +338,7 @@ package tic_pkg;
   localparam int EST_BEAT_P_W = 31;
   localparam int EST_BEAT_Q_W = 30;
   localparam int EST_BEAT_T_W = 45;
+  localparam int EST_BEAT_TQ_W = 44;
 
   // beat context, in force with the weights of the same forming
   typedef struct packed {
@@ -351,6 +353,7 @@ package tic_pkg;
   // beat values of one block, tic_est_xspec to tic_est_ctrl
   typedef struct packed {
     logic                           valid;
+    logic [EST_BEAT_TQ_W-1:0]       t_q;
     logic signed [EST_BEAT_T_W-1:0] t_im;
     logic signed [EST_BEAT_T_W-1:0] t_re;
     logic [EST_BEAT_Q_W-1:0]        q;

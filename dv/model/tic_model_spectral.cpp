@@ -493,6 +493,7 @@ BeatBlock beat_products(const Spectrum& y, const BeatCtx& ctx) {
   out.q = re * re + im * im;
   out.tre = (out.pre * out.q) >> 16;
   out.tim = (out.pim * out.q) >> 16;
+  out.tq = (out.q * out.q) >> 16;
   return out;
 }
 
@@ -503,6 +504,7 @@ bool beat_add(BeatSums& acc, const BeatBlock& blk, int de, bool* sat) {
   acc.q = clamp64(i128{acc.q} + sh128(blk.q, -2 * de), sat);
   acc.tre = clamp64(i128{acc.tre} + sh128(blk.tre, -4 * de), sat);
   acc.tim = clamp64(i128{acc.tim} + sh128(blk.tim, -4 * de), sat);
+  acc.tq = clamp64(i128{acc.tq} + sh128(blk.tq, -4 * de), sat);
   acc.n = std::min<uint32_t>(65535, acc.n + 1);
   return true;
 }
@@ -513,6 +515,7 @@ void beat_fold(BeatSums& acc, const BeatSums& win, bool* sat) {
   acc.q = add_sat(acc.q, win.q, sat);
   acc.tre = add_sat(acc.tre, win.tre, sat);
   acc.tim = add_sat(acc.tim, win.tim, sat);
+  acc.tq = add_sat(acc.tq, win.tq, sat);
   acc.n = std::min<uint32_t>(65535, acc.n + win.n);
 }
 
@@ -531,6 +534,12 @@ BeatRow beat_row(const BeatSums& sums, const BeatCtx& ctx, std::vector<ModeSums>
   const i128 tim = sh128(sums.tim, 2 * s - 16);
   const int et = std::max(lo128(abs128(tre) | abs128(tim) | 1) - 30, 0);
   const i128 count = sums.n;
+
+  // steadiness: BN sum q^2 below 9/8 of (sum q)^2
+  const i128 u = sh128(sums.tq, 2 * s - 16);
+  const int eu = std::max(lo128(u | 1) - 30, 0);
+  row.steady = 8 * count * sh128(u, eu) * (i128{1} << eu) < 9 * qs * qs;
+  if (!row.steady) return row;
   const i128 cre = count * sh128(tre, et) * (i128{1} << et) - pre * qs;
   const i128 cim = count * sh128(tim, et) * (i128{1} << et) - pim * qs;
   const i128 den = qs * qs;

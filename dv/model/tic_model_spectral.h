@@ -112,6 +112,7 @@ struct BeatBlock {
   int64_t q = 0;
   int64_t tre = 0;
   int64_t tim = 0;
+  int64_t tq = 0;
 };
 BeatBlock beat_products(const Spectrum& y, const BeatCtx& ctx);
 
@@ -121,6 +122,7 @@ struct BeatSums {
   int64_t q = 0;
   int64_t tre = 0;
   int64_t tim = 0;
+  int64_t tq = 0;
   uint32_t n = 0;
 };
 // a used block at dE = E - Er; false when |dE| > 3 and nothing is added
@@ -130,6 +132,7 @@ void beat_fold(BeatSums& acc, const BeatSums& win, bool* sat);
 // the terms of the beat row, for the tests
 struct BeatRow {
   bool formed = false;
+  bool steady = false;  // the steadiness test held
   int mode = 0;  // k
   int64_t zre = 0, zim = 0;  // z in 2^-24
   int64_t hre = 0, him = 0;  // H in 2^-24, conjugated for a mirror
