@@ -1812,9 +1812,9 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
      - ``o_exp`` of ``tic_est_xspec``, taken at ``i_xspec_done``
    * - ``i_xspec_beat``
      - in
-     - 183 (``est_beat_blk_t``)
+     - 227 (``est_beat_blk_t``)
      - the block's beat values ``pre``, ``pim``, ``q``, ``tre``, ``tim``,
-       with ``valid`` clear when the block has none, taken at
+       ``tq``, with ``valid`` clear when the block has none, taken at
        ``i_xspec_done``
    * - ``o_p_add``
      - out
@@ -1830,9 +1830,9 @@ solve is a module of ``tic_loop``. Arrays above 4,096 bits go through
      - 1, ``log2(M/2)``, 4 (``est_sum_e``)
      - read of an epoch sum. SUM_URE to SUM_S2 (0 to 6, in the order of
        ``i_xspec_sum``) read that sum of mode ``i_rd_mode + 1``. SUM_BPRE
-       to SUM_BTIM (7 to 11) read the beat sums and SUM_BN (12) the beat
-       count, zero-extended, whatever ``i_rd_mode`` is. Values 13 to 15
-       read 0
+       to SUM_BTIM (7 to 11) and SUM_BTQ (13) read the beat sums and
+       SUM_BN (12) the beat count, zero-extended, whatever ``i_rd_mode``
+       is. Values 14 and 15 read 0
    * - ``o_rd_data``
      - out
      - 64
@@ -1970,8 +1970,8 @@ while ``o_busy`` is low.
      - ``E`` of the block of the pass
    * - ``o_beat``
      - out
-     - 183
-     - ``pre``, ``pim``, ``q``, ``tre`` and ``tim`` of the block at bin
+     - 227
+     - ``pre``, ``pim``, ``q``, ``tre``, ``tim`` and ``tq`` of the block at bin
        ``i_beat.bin`` (``est_beat_blk_t``), with ``valid`` as taken from
        ``i_beat``. The values are 0 when ``valid`` is clear. Held from
        ``o_done`` until the next ``i_start``

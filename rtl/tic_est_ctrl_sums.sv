@@ -29,7 +29,7 @@ module tic_est_ctrl_sums
 );
 
   localparam int N = MODES * SUMS;
-  localparam int BEAT_SUMS = 5;
+  localparam int BEAT_SUMS = 6;
   localparam int TOTAL = N + BEAT_SUMS;
   localparam int IDX_W = $clog2(TOTAL);
   localparam int EXP_MAX = 18;
@@ -47,9 +47,10 @@ module tic_est_ctrl_sums
   // block sum widths in the order ure, uim, vre, vim, s0, s1, s2
   localparam int HOLD_W[SUMS] = '{40, 40, 48, 48, 40, 48, 56};
 
-  // beat sums follow the block sums in the order pre, pim, q, tre, tim
+  // beat sums follow the block sums in the order pre, pim, q, tre, tim, tq
   localparam int BEAT_PRE = N;
   localparam int BEAT_TRE = N + 3;
+  localparam int BEAT_TQ = N + 5;
 
   typedef logic signed [EST_SUM_W-1:0] sum_t;
   typedef logic signed [BLK_SUM_W-1:0] blk_t;
@@ -106,12 +107,13 @@ module tic_est_ctrl_sums
   end
 
   // held beat values
-  logic                           beat_valid_r;
-  logic signed [EST_BEAT_P_W-1:0] pre_r;
-  logic signed [EST_BEAT_P_W-1:0] pim_r;
-  logic        [EST_BEAT_Q_W-1:0] q_r;
-  logic signed [EST_BEAT_T_W-1:0] tre_r;
-  logic signed [EST_BEAT_T_W-1:0] tim_r;
+  logic                            beat_valid_r;
+  logic signed [ EST_BEAT_P_W-1:0] pre_r;
+  logic signed [ EST_BEAT_P_W-1:0] pim_r;
+  logic        [ EST_BEAT_Q_W-1:0] q_r;
+  logic signed [ EST_BEAT_T_W-1:0] tre_r;
+  logic signed [ EST_BEAT_T_W-1:0] tim_r;
+  logic        [EST_BEAT_TQ_W-1:0] tq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -128,6 +130,7 @@ module tic_est_ctrl_sums
       q_r   <= i_blk_beat.q;
       tre_r <= i_blk_beat.t_re;
       tim_r <= i_blk_beat.t_im;
+      tq_r  <= i_blk_beat.t_q;
     end
   end
 
@@ -136,6 +139,7 @@ module tic_est_ctrl_sums
   assign held[BEAT_PRE+2] = BLK_SUM_W'(q_r);
   assign held[BEAT_TRE]   = BLK_SUM_W'(tre_r);
   assign held[BEAT_TRE+1] = BLK_SUM_W'(tim_r);
+  assign held[BEAT_TQ]    = BLK_SUM_W'(tq_r);
 
   // reference exponent of the beat sums, and the block's exponent against it
   logic                      ref_valid_r;
@@ -338,6 +342,8 @@ module tic_est_ctrl_sums
       rd_value = epoch_r[N+int'(i_rd_sel)-int'(SUM_BPRE)];
     end else if (i_rd_sel == SUM_BN) begin
       rd_value = EST_SUM_W'(beat_epoch_count_r);
+    end else if (i_rd_sel == SUM_BTQ) begin
+      rd_value = epoch_r[BEAT_TQ];
     end else begin
       rd_value = '0;
     end
@@ -354,6 +360,15 @@ module tic_est_ctrl_sums
   assign o_fold_busy = fold_busy_r | sel_valid_r | scale_valid_r;
 
 `ifndef SYNTHESIS
+  localparam est_sum_e BEAT_SEL[BEAT_SUMS] = '{
+      SUM_BPRE,
+      SUM_BPIM,
+      SUM_BQ,
+      SUM_BTRE,
+      SUM_BTIM,
+      SUM_BTQ
+  };
+
   logic [    TOTAL-1:0][EST_SUM_W-1:0] epoch_packed;
   logic [EST_SUM_W-1:0]                rd_expect;
 
@@ -370,7 +385,7 @@ module tic_est_ctrl_sums
       end
     end
     for (int b = 0; b < BEAT_SUMS; b++) begin
-      if (int'(i_rd_sel) == int'(SUM_BPRE) + b) begin
+      if (i_rd_sel == BEAT_SEL[b]) begin
         rd_expect = epoch_r[N+b];
       end
     end
@@ -403,7 +418,7 @@ module tic_est_ctrl_sums
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_epoch_end |-> i_verdict);
 
   a_sel_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> i_rd_sel <= SUM_BN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> i_rd_sel <= SUM_BTQ);
 
   // the read port answers every read in the next cycle with the sum it addressed
   a_read_next_cycle :

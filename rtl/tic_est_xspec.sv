@@ -449,6 +449,24 @@ module tic_est_xspec
     end
   end
 
+  // (q q) >> 16 from the same halves, the cross product taken once and doubled
+  localparam int TQ_W = EST_BEAT_TQ_W;
+  localparam int CROSS_W = Q_HI_W + HALF_W;
+
+  logic [2*Q_HI_W-1:0] beat_qq_hh_r;
+  logic [ CROSS_W-1:0] beat_qq_hl_r;
+  logic [  HALF_W-1:0] beat_qq_ll_r;
+  logic [ CROSS_W+1:0] beat_qq_mid_r;
+  logic [    TQ_W-1:0] beat_tq_r;
+
+  always_ff @(posedge i_clk) begin
+    beat_qq_hh_r  <= beat_q_r[Q_W-1:HALF_W] * beat_q_r[Q_W-1:HALF_W];
+    beat_qq_hl_r  <= beat_q_r[Q_W-1:HALF_W] * beat_q_r[HALF_W-1:0];
+    beat_qq_ll_r  <= carry_of(beat_q_r[HALF_W-1:0], beat_q_r[HALF_W-1:0]);
+    beat_qq_mid_r <= {1'b0, beat_qq_hl_r, 1'b0} + (CROSS_W + 2)'(beat_qq_ll_r);
+    beat_tq_r     <= (TQ_W'(beat_qq_hh_r) << HALF_W) + TQ_W'(beat_qq_mid_r);
+  end
+
   always_comb begin
     o_beat.valid = beat_valid_r;
     o_beat.p_re  = beat_part_r[0];
@@ -456,6 +474,7 @@ module tic_est_xspec
     o_beat.q     = beat_q_r;
     o_beat.t_re  = beat_t_r[0];
     o_beat.t_im  = beat_t_r[1];
+    o_beat.t_q   = beat_tq_r;
   end
 
   assign o_busy    = state_r != ST_IDLE;
@@ -532,18 +551,21 @@ module tic_est_xspec
     beat_slot_r |-> state_r == ST_RUN && mirror_r && pos_r == '0 && !rd_en);
 
   // |Y(b)| below 19,779 keeps q in 30 bits, and the split products must give the whole ones
-  logic signed [63:0] beat_whole[2];
+  logic signed [63:0] beat_whole  [2];
+  logic        [63:0] beat_square;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       beat_whole[p] = (64'(beat_part_r[p]) * $signed(64'(beat_q_r))) >>> HALF_W;
     end
+    beat_square = (64'(beat_q_r) * 64'(beat_q_r)) >> HALF_W;
   end
 
   a_beat_products :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_done |-> 33'(beat_sq_re_r) + 33'(beat_sq_im_r) == 33'(beat_q_r)
-               && beat_t_r[0] == T_W'(beat_whole[0]) && beat_t_r[1] == T_W'(beat_whole[1]));
+               && beat_t_r[0] == T_W'(beat_whole[0]) && beat_t_r[1] == T_W'(beat_whole[1])
+               && 64'(beat_tq_r) == beat_square);
 
   a_pass_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -32,19 +32,23 @@ constexpr int kSW = 13;
 constexpr int kSWords = (kLanes * kSW + 31) / 32;
 constexpr uint32_t kSTopMask = (1u << (kLanes * kSW % 32)) - 1;
 
-// beat values in the order of their read selectors: pre, pim, q, tre, tim
-constexpr int kBeats = 5;
-constexpr int kBeatW[kBeats] = {31, 31, 30, 45, 45};
-constexpr bool kBeatSigned[kBeats] = {true, true, false, true, true};
-constexpr int kBeatLsb[kBeats] = {0, 31, 62, 92, 137};
-constexpr int kBeatValidBit = 182;
+// beat values in the order of est_beat_blk_t and of the fold: pre, pim, q, tre, tim, tq
+constexpr int kBeats = 6;
+constexpr int kBeatW[kBeats] = {31, 31, 30, 45, 45, 44};
+constexpr bool kBeatSigned[kBeats] = {true, true, false, true, true, false};
+constexpr int kBeatLsb[kBeats] = {0, 31, 62, 92, 137, 182};
+constexpr int kBeatValidBit = 226;
+constexpr const char* kBeatName[kBeats] = {"BPre", "BPim", "BQ", "BTre", "BTim", "BTq"};
+constexpr int kBeatTre = 3;
+constexpr int kBeatTim = 4;
+constexpr int kBeatTq = 5;
 constexpr int kBeatExpMax = 3;
 constexpr uint32_t kCountMax = 65535;
 
-// read selectors: the seven sums of a mode, the beat sums, the beat count
-constexpr int kSelBeat = kSums;
-constexpr int kSelCount = kSums + kBeats;
-constexpr int kSels = kSelCount + 1;
+// read selectors: the seven sums of a mode, the beat sums but tq, the beat count, tq
+constexpr int kSelCount = 12;
+constexpr int kSels = 14;
+constexpr int kBeatSel[kBeats] = {7, 8, 9, 10, 11, 13};
 
 // timeline of the specification, in word slots
 constexpr int kPeriod = 1024;
@@ -238,6 +242,8 @@ class Reference {
   long beat_restart_clears = 0;
   long beat_add_sats = 0;
   long beat_fold_sats = 0;
+  long beat_add_sat_by[kBeats] = {};
+  long beat_fold_sat_by[kBeats] = {};
   long count_window_sats = 0;
   long count_epoch_sats = 0;
 
@@ -247,8 +253,11 @@ class Reference {
 
   uint64_t read(int mode, int sel) const {
     if (sel < kSums) return static_cast<uint64_t>(epoch_[mode * kSums + sel]);
-    if (sel < kSelCount) return static_cast<uint64_t>(beat_epoch_[sel - kSelBeat]);
-    return beat_epoch_count_;
+    if (sel == kSelCount) return beat_epoch_count_;
+    for (int j = 0; j < kBeats; ++j) {
+      if (sel == kBeatSel[j]) return static_cast<uint64_t>(beat_epoch_[j]);
+    }
+    return 0;
   }
 
   // the epoch-end flag to the loop, valid in the verdict cycle
@@ -468,10 +477,13 @@ class Reference {
     }
     bool beat_sat = false;
     for (int j = 0; j < kBeats; ++j) {
+      bool sat_j = false;
       const int64_t base = clear_pending_ ? 0 : beat_epoch_[j];
       beat_epoch_[j] =
-          in.eligible ? sat64(static_cast<__int128>(base) + beat_win_[j], &beat_sat) : base;
+          in.eligible ? sat64(static_cast<__int128>(base) + beat_win_[j], &sat_j) : base;
       beat_win_[j] = 0;
+      if (sat_j) ++beat_fold_sat_by[j];
+      beat_sat |= sat_j;
     }
     const uint32_t count_base = clear_pending_ ? 0 : beat_epoch_count_;
     if (in.eligible) {
@@ -528,7 +540,10 @@ class Reference {
       bool sat = false;
       const int k = (j < 3 ? -2 : -4) * de;
       beat_win_[j] = sat64(static_cast<__int128>(beat_win_[j]) + sh(held_beat_.value[j], k), &sat);
-      if (sat) sat_cycles.insert(cycle + 4 + kN + j);
+      if (sat) {
+        sat_cycles.insert(cycle + 4 + kN + j);
+        ++beat_add_sat_by[j];
+      }
       beat_any |= sat;
     }
     if (beat_any) ++beat_add_sats;
@@ -696,7 +711,7 @@ class Bench : public UnitBench<Vtic_est_ctrl> {
     return std::uniform_int_distribution<int64_t>(-lim, lim - 1)(rng_);
   }
 
-  // near full scale, pre and tre up and pim and tim down, so that sums saturate both ways
+  // near full scale, pre, tre and tq up and pim and tim down, so that sums saturate both ways
   int64_t random_beat(int j) {
     const int w = kBeatW[j];
     const int magnitude_w = kBeatSigned[j] ? w - 1 : w;
@@ -1236,6 +1251,10 @@ int main(int argc, char** argv) {
       t.need(r.beat_taken[2 * kBeatExpMax] > 0, "beat blocks at dE 3");
       t.need(r.beat_add_sats > 0, "window beat sums saturate");
       t.need(r.beat_fold_sats > 0, "epoch beat sums saturate at a fold");
+      for (int j : {kBeatTre, kBeatTim, kBeatTq}) {
+        if (r.beat_add_sat_by[j] == 0) t.error("window %s never saturates", kBeatName[j]);
+        if (r.beat_fold_sat_by[j] == 0) t.error("epoch %s never saturates at a fold", kBeatName[j]);
+      }
       t.need(r.sat_blocks == 0, "no saturation outside the beat sums");
       return true;
     });

@@ -45,12 +45,12 @@ constexpr int kBeatLo = 4;
 constexpr int kBeatHi = 252;
 constexpr int kCtxBinLsb = 39;
 constexpr int kCtxValidLsb = 47;
-constexpr int kBeatFields = 5;
-constexpr int kBeatLsb[kBeatFields] = {0, 31, 62, 92, 137};
-constexpr int kBeatW[kBeatFields] = {31, 31, 30, 45, 45};
-constexpr bool kBeatSigned[kBeatFields] = {true, true, false, true, true};
-constexpr const char* kBeatName[kBeatFields] = {"pre", "pim", "q", "tre", "tim"};
-constexpr int kBeatValidLsb = 182;
+constexpr int kBeatFields = 6;
+constexpr int kBeatLsb[kBeatFields] = {0, 31, 62, 92, 137, 182};
+constexpr int kBeatW[kBeatFields] = {31, 31, 30, 45, 45, 44};
+constexpr bool kBeatSigned[kBeatFields] = {true, true, false, true, true, false};
+constexpr const char* kBeatName[kBeatFields] = {"pre", "pim", "q", "tre", "tim", "tq"};
+constexpr int kBeatValidLsb = 226;
 
 struct Beat {
   bool valid;
@@ -63,11 +63,6 @@ uint64_t beat_word(const Beat& beat) {
   return (static_cast<uint64_t>(beat.valid) << kCtxValidLsb) |
          (static_cast<uint64_t>(beat.bin & 0xFF) << kCtxBinLsb) |
          (beat.rest & ((1ull << kCtxBinLsb) - 1));
-}
-
-int64_t floor_shift(int64_t value, int shift) {
-  const int64_t unit = int64_t{1} << shift;
-  return value >= 0 ? value / unit : -((-value + unit - 1) / unit);
 }
 
 int64_t field_of(const sp::ModeSums& m, int field) {
@@ -440,14 +435,13 @@ class Bench : public UnitBench<Vtic_est_xspec> {
         error("bin %d from the rows (%ld, %ld), spectrum (%d, %d)", b, static_cast<long>(re),
               static_cast<long>(im), y.re[b], y.im[b]);
       }
-      const int64_t pre = re * re - im * im;
-      const int64_t pim = 2 * re * im;
-      const int64_t q = re * re + im * im;
-      want[0] = pre;
-      want[1] = pim;
-      want[2] = q;
-      want[3] = floor_shift(pre * q, 16);
-      want[4] = floor_shift(pim * q, 16);
+      sp::BeatCtx ctx;
+      ctx.valid = true;
+      ctx.bin = b;
+      const sp::BeatBlock model = sp::beat_products(y, ctx);
+      const int64_t values[kBeatFields] = {model.pre, model.pim, model.q,
+                                           model.tre, model.tim, model.tq};
+      std::copy(values, values + kBeatFields, want);
     }
     for (int f = 0; f < kBeatFields; ++f) {
       const uint64_t bits = get_bits(dut_->o_beat, kBeatLsb[f], kBeatW[f]);
