@@ -51,6 +51,7 @@ module tic_loop_solve
   localparam int COV_LEAD_W = 7;
   localparam int ADD_W = PROD_W + 1;
   localparam int ADD_LEFT = 26;
+  localparam int NQ_W = EST_BEAT_N_W + WM_W;
 
   // fixed shifts of the solve
   localparam int GROUPS = 3;
@@ -77,6 +78,8 @@ module tic_loop_solve
   localparam int S1_SHIFT = 6;
   localparam int S2_SHIFT = 12;
   localparam int UV_SHIFT = 24;
+  localparam int STEADY_SHIFT = 3;
+  localparam int STEADY_SCALE = 9;
 
   // phase lengths in cycles, less one
   localparam int BEAT_LAST = 60;
@@ -88,7 +91,7 @@ module tic_loop_solve
   localparam int TE_LAST = 2 * NUM_CH + 3;
 
   // beat cycles in which each sum arrives, two after its read, and the divider starts
-  localparam int BEAT_READS = 7;
+  localparam int BEAT_READS = 8;
   localparam int AT_BQ = 2;
   localparam int AT_S0 = 3;
   localparam int AT_BN = 4;
@@ -96,6 +99,7 @@ module tic_loop_solve
   localparam int AT_BPIM = 6;
   localparam int AT_BTRE = 7;
   localparam int AT_BTIM = 8;
+  localparam int AT_BTQ = 9;
   localparam int AT_DIV = 12;
 
   localparam int RE = 0;
@@ -160,6 +164,7 @@ module tic_loop_solve
     OP_UIM,
     OP_VRE,
     OP_VIM,
+    OP_N_TQ,
     OP_NONE
   } op_e;
 
@@ -318,7 +323,8 @@ module tic_loop_solve
       CNT_W'(3): return SUM_BPRE;
       CNT_W'(4): return SUM_BPIM;
       CNT_W'(5): return SUM_BTRE;
-      default:   return SUM_BTIM;
+      CNT_W'(6): return SUM_BTIM;
+      default:   return SUM_BTQ;
     endcase
   endfunction
 
@@ -332,6 +338,7 @@ module tic_loop_solve
       CNT_W'(9):  return OP_PIM_LO;
       CNT_W'(10): return OP_NU_SQ;
       CNT_W'(11): return OP_W_NU;
+      CNT_W'(12): return OP_N_TQ;
       CNT_W'(13): return OP_N_TRE;
       CNT_W'(14): return OP_N_TIM;
       CNT_W'(15): return OP_W_NU_SQ;
@@ -403,6 +410,21 @@ module tic_loop_solve
   logic        [   COV_LEAD_W-1:0] t_lo;
   logic        [       LEAD_W-1:0] et_r;
   logic signed [         OP_W-1:0] tm_r           [         2];
+
+  // steadiness, 8 BN um 2^eu against 9 q' q'
+  prod_t                           btq_r;
+  logic        [       LEAD_W-1:0] btq_lead_r;
+  logic                            btq_neg_r;
+  logic        [   COV_LEAD_W-1:0] u_lo;
+  logic        [       LEAD_W-1:0] eu_r;
+  logic        [         WM_W-1:0] um_r;
+  logic        [         NQ_W-1:0] nq_r;
+  logic        [       LEAD_W-1:0] nq_lead_r;
+  logic        [   COV_LEAD_W-1:0] left_shift;
+  logic        [       PROD_W-1:0] left_r;
+  logic                            left_over_r;
+  logic        [       PROD_W-1:0] right_r;
+  logic                            steady_r;
 
   // p' q' as a high word of 64 bits over a low word of 32
   prod_t                           pq_hi_part_r   [         2];
@@ -707,7 +729,7 @@ module tic_loop_solve
           w_lead_r <= lead_one(raw_r);
           w_pos_r  <= !raw_r[PROD_W-1] && raw_r != '0;
         end
-        CNT_W'(AT_BN): bn_r <= raw_r[EST_BEAT_N_W-1:0];
+        CNT_W'(AT_BN):   bn_r <= raw_r[EST_BEAT_N_W-1:0];
         CNT_W'(AT_BPRE): p_r[RE] <= raw_r >>> s_r;
         CNT_W'(AT_BPIM): p_r[IM] <= raw_r >>> s_r;
         CNT_W'(AT_BTRE): begin
@@ -718,7 +740,12 @@ module tic_loop_solve
           bt_r[IM] <= raw_r;
           t_r[IM]  <= raw_r >>> t_right;
         end
-        default: ;
+        CNT_W'(AT_BTQ): begin
+          btq_r      <= raw_r;
+          btq_lead_r <= lead_one(raw_r);
+          btq_neg_r  <= raw_r[PROD_W-1];
+        end
+        default:         ;
       endcase
     end
   end
@@ -729,13 +756,17 @@ module tic_loop_solve
   assign t_left = s_r < LEAD_W'(T_BIAS / 2) ? LEAD_W'(T_BIAS - 2 * s_r) : '0;
   assign t_lo = t_or_r == '0 ? '0 : COV_LEAD_W'(t_lead_r) + COV_LEAD_W'(t_left);
 
+  // lo(u) + 2 s from the leading one of BTq, where a BTq or a u of 0 stays below 2 s + 30
+  assign u_lo = COV_LEAD_W'(btq_lead_r) + COV_LEAD_W'(T_BIAS);
+  assign left_shift = COV_LEAD_W'(eu_r) + COV_LEAD_W'(STEADY_SHIFT);
+
   // scalars of the row, settled in this order before their first use
   always_ff @(posedge i_clk) begin
     s_r      <= bq_lead_r > LEAD_W'(Q_LEAD) ? bq_lead_r - LEAD_W'(Q_LEAD) : '0;
     q_r      <= Q_W'(bq_r >> s_r);
     ew_r     <= w_lead_r > LEAD_W'(W_LEAD) ? w_lead_r - LEAD_W'(W_LEAD) : '0;
     wm_r     <= WM_W'(w_r >> ew_r);
-    row_on_r <= beat_valid_r && bq_pos_r && w_pos_r && bn_r >= EST_BEAT_N_W'(2);
+    row_on_r <= beat_valid_r && bq_pos_r && w_pos_r && bn_r >= EST_BEAT_N_W'(2) && steady_r;
 
     t_or_r   <= magnitude(t_r[RE]) | magnitude(t_r[IM]);
     t_lead_r <= lead_one(t_or_r);
@@ -746,6 +777,20 @@ module tic_loop_solve
       pq_lo_r[i] <= pq_lo_part_r[i][OP_W-1:0];
       cm_r[i]    <= cov_mantissa(cov_r[i], cov_lead_r);
     end
+
+    eu_r <= u_lo > COV_LEAD_W'(2 * s_r) + COV_LEAD_W'(T_LEAD) ?
+        LEAD_W'(u_lo - COV_LEAD_W'(2 * s_r) - COV_LEAD_W'(T_LEAD)) : '0;
+    um_r <= WM_W'(T_W'(btq_r) <<< T_BIAS >>> (COV_LEAD_W'(2 * s_r) + COV_LEAD_W'(eu_r)));
+
+    // the left side is kept to 64 bits, because one whose leading one reaches 2^64 is larger
+    // than 9 q' q' and is not steady either way
+    nq_lead_r <= lead_one(PROD_W'(nq_r));
+    left_r <= PROD_W'(nq_r) << left_shift;
+    left_over_r <= nq_r != '0 && COV_LEAD_W'(nq_lead_r) + left_shift >= COV_LEAD_W'(PROD_W);
+    right_r <= PROD_W'(den_r) * PROD_W'(STEADY_SCALE);
+
+    // a negative BTq gives a negative left side, which counts as steady
+    steady_r <= btq_neg_r || (!left_over_r && left_r < right_r);
 
     den_lead_r <= lead_one(den_r);
     den_norm_r <= REC_W'(mantissa(den_r, den_lead_r)) | (REC_W'(1) << (REC_W - 1));
@@ -946,6 +991,10 @@ module tic_loop_solve
         operand_a = tm_r[imaginary(issue_op)];
         operand_b = OP_W'(bn_r);
       end
+      OP_N_TQ: begin
+        operand_a = OP_W'(um_r);
+        operand_b = OP_W'(bn_r);
+      end
       OP_ZRE, OP_ZIM: begin
         operand_a = OP_W'(cm_r[imaginary(issue_op)]);
         operand_b = OP_W'(div_quo);
@@ -1016,6 +1065,7 @@ module tic_loop_solve
     if (prod_valid) begin
       case (prod_op)
         OP_DEN: den_r <= prod;
+        OP_N_TQ: nq_r <= NQ_W'(prod);
         OP_PRE_HI: pq_hi_part_r[RE] <= prod + (p_r[RE][OP_W-1] ? PROD_W'(q_r) : '0);
         OP_PIM_HI: pq_hi_part_r[IM] <= prod + (p_r[IM][OP_W-1] ? PROD_W'(q_r) : '0);
         OP_PRE_LO: pq_lo_part_r[RE] <= prod;
@@ -1267,7 +1317,7 @@ module tic_loop_solve
 
   a_read_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sum_rd |-> (phase_r == PH_BEAT ?
-                   o_sum_sel == SUM_S0 || (o_sum_sel >= SUM_BPRE && o_sum_sel <= SUM_BN) :
+                   o_sum_sel == SUM_S0 || (o_sum_sel >= SUM_BPRE && o_sum_sel <= SUM_BTQ) :
                    o_sum_sel <= SUM_S2));
 
   a_beat_mode :

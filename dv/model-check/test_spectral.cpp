@@ -1134,6 +1134,7 @@ bool case_beat_sums() {
     const long double q = static_cast<long double>(re) * re + static_cast<long double>(im) * im;
     if (blk.pre != pre || blk.pim != pim || blk.q != q) error("products of %ld %+ldj", static_cast<long>(re), static_cast<long>(im));
     if (blk.tre != std::floor(pre * q / 65536.0L) || blk.tim != std::floor(pim * q / 65536.0L)) error("tre or tim");
+    if (blk.tq != std::floor(q * q / 65536.0L) || blk.tq >= (int64_t{1} << 44)) error("tq");
     if (q >= std::ldexp(1.0L, 30) || std::abs(pre) >= std::ldexp(1.0L, 30) || std::abs(pim) >= std::ldexp(1.0L, 30) ||
         std::abs(static_cast<long double>(blk.tre)) >= std::ldexp(1.0L, 44))
       error("products beyond their widths");
@@ -1146,6 +1147,7 @@ bool case_beat_sums() {
     acc.q = static_cast<int64_t>(rng() >> 1) >> shift;
     acc.tre = static_cast<int64_t>(rng()) >> shift;
     acc.tim = static_cast<int64_t>(rng()) >> shift;
+    acc.tq = static_cast<int64_t>(rng() >> 1) >> shift;
     acc.n = trial % 7 == 0 ? 65535 : static_cast<uint32_t>(rng() % 65535);
     const int de = static_cast<int>(rng() % 11) - 5;
     BeatSums want = acc;
@@ -1160,18 +1162,20 @@ bool case_beat_sums() {
       want.q = clamp(i128{acc.q} + scaled(blk.q, 2 * de), &sat_want);
       want.tre = clamp(i128{acc.tre} + scaled(blk.tre, 4 * de), &sat_want);
       want.tim = clamp(i128{acc.tim} + scaled(blk.tim, 4 * de), &sat_want);
+      want.tq = clamp(i128{acc.tq} + scaled(blk.tq, 4 * de), &sat_want);
       want.n = std::min<uint32_t>(65535, acc.n + 1);
     }
     bool sat = false;
     const bool added = beat_add(acc, blk, de, &sat);
     if (added != adds || sat != sat_want || acc.pre != want.pre || acc.pim != want.pim || acc.q != want.q ||
-        acc.tre != want.tre || acc.tim != want.tim || acc.n != want.n)
+        acc.tre != want.tre || acc.tim != want.tim || acc.tq != want.tq || acc.n != want.n)
       error("beat add at dE %d: added %d sat %d", de, added, sat);
 
     // fold into epoch sums
     BeatSums epoch;
     epoch.pre = static_cast<int64_t>(rng());
     epoch.q = static_cast<int64_t>(rng() >> 1);
+    epoch.tq = static_cast<int64_t>(rng() >> 1);
     epoch.n = static_cast<uint32_t>(rng() % 65536);
     BeatSums fold_want = epoch;
     bool fold_sat_want = false;
@@ -1180,14 +1184,38 @@ bool case_beat_sums() {
     fold_want.q = clamp(i128{epoch.q} + acc.q, &fold_sat_want);
     fold_want.tre = clamp(i128{epoch.tre} + acc.tre, &fold_sat_want);
     fold_want.tim = clamp(i128{epoch.tim} + acc.tim, &fold_sat_want);
+    fold_want.tq = clamp(i128{epoch.tq} + acc.tq, &fold_sat_want);
     fold_want.n = std::min<uint32_t>(65535, epoch.n + acc.n);
     bool fold_sat = false;
     beat_fold(epoch, acc, &fold_sat);
     if (fold_sat != fold_sat_want || epoch.pre != fold_want.pre || epoch.pim != fold_want.pim || epoch.q != fold_want.q ||
-        epoch.tre != fold_want.tre || epoch.tim != fold_want.tim || epoch.n != fold_want.n)
+        epoch.tre != fold_want.tre || epoch.tim != fold_want.tim || epoch.tq != fold_want.tq ||
+        epoch.n != fold_want.n)
       error("beat fold");
   }
   return errors == 0;
+}
+
+// the steadiness test of the beat row for BQ > 0 and BTq >= 0, on unsigned 128 bits
+bool ref_steady(const BeatSums& sums) {
+  using u128 = unsigned __int128;
+  auto lead = [](u128 x) {
+    int r = -1;
+    for (; x != 0; x >>= 1) ++r;
+    return r;
+  };
+  if (sums.q <= 0 || sums.tq < 0) {
+    error("steadiness asked for BQ %lld BTq %lld", static_cast<long long>(sums.q), static_cast<long long>(sums.tq));
+    return false;
+  }
+  const int s = std::max(lead(static_cast<u128>(sums.q)) - 29, 0);
+  const u128 q = static_cast<u128>(sums.q) >> s;
+  const u128 tq = static_cast<u128>(sums.tq);
+  const u128 u = 2 * s >= 16 ? tq >> (2 * s - 16) : tq << (16 - 2 * s);
+  const int eu = std::max(lead(u | 1) - 30, 0);
+  const u128 um = u >> eu;
+  if (um >> 31 != 0) error("um %llu beyond 31 bits", static_cast<unsigned long long>(um));
+  return ((8 * static_cast<u128>(sums.n) * um) << eu) < 9 * q * q;
 }
 
 // the beat row against a double evaluation of z = (n sum t - sum p sum q) / (sum q)^2 with
@@ -1196,6 +1224,7 @@ bool case_beat_row() {
   double worst_z = 0;
   double worst_h = 0;
   int formed = 0;
+  int unsteady = 0;
   for (int trial = 0; trial < 20000; ++trial) {
     const int m = 4 << (trial % 3);
     // sums of n blocks of a line of power q0 whose Y^2 carries a part z0 q0 that follows |Y|^2
@@ -1203,7 +1232,7 @@ bool case_beat_row() {
     const double q0 = std::ldexp(uniform(1, 2), static_cast<int>(rng() % 36));
     const cplx z0(uniform(-0.3, 0.3), uniform(-0.3, 0.3));
     const double swing = uniform(0.01, 0.5);
-    long double sp_re = 0, sp_im = 0, sq = 0, st_re = 0, st_im = 0;
+    long double sp_re = 0, sp_im = 0, sq = 0, st_re = 0, st_im = 0, st_q = 0;
     const int draws = std::min(n, 200);
     for (int b = 0; b < draws; ++b) {
       const double phase = uniform(0, 2 * kPi);
@@ -1214,6 +1243,7 @@ bool case_beat_row() {
       sq += q;
       st_re += p.real() * q / 65536.0;
       st_im += p.imag() * q / 65536.0;
+      st_q += q * q / 65536.0;
     }
     const long double scale = static_cast<long double>(n) / std::max(draws, 1);
     BeatSums sums;
@@ -1225,6 +1255,7 @@ bool case_beat_row() {
     sums.q = fit(sq);
     sums.tre = fit(st_re);
     sums.tim = fit(st_im);
+    sums.tq = fit(st_q);
     BeatCtx ctx;
     ctx.valid = trial % 97 != 0;
     ctx.mode = 1 + static_cast<int>(rng() % (m / 2 - 1 > 0 ? m / 2 - 1 : 1));
@@ -1246,10 +1277,12 @@ bool case_beat_row() {
     const std::vector<ModeSums> before = modes;
     const BeatRow row = beat_row(sums, ctx, modes);
     const ModeSums& k0 = before[ctx.mode - 1];
-    const bool want = ctx.valid && sums.n >= 2 && sums.q > 0 && k0.s0 > 0;
+    const bool ready = ctx.valid && sums.n >= 2 && sums.q > 0 && k0.s0 > 0;
+    const bool want = ready && ref_steady(sums);
+    unsteady += ready && !want;
     if (row.formed != want) {
-      error("row formed %d, expected %d (n %u, q %lld, S0 %lld)", row.formed, want, sums.n,
-            static_cast<long long>(sums.q), static_cast<long long>(k0.s0));
+      error("row formed %d, expected %d (n %u, q %lld, S0 %lld, tq %lld)", row.formed, want, sums.n,
+            static_cast<long long>(sums.q), static_cast<long long>(k0.s0), static_cast<long long>(sums.tq));
       continue;
     }
     for (int k = 0; k < m / 2; ++k) {
@@ -1315,7 +1348,8 @@ bool case_beat_row() {
       if (std::abs(*got_sum[i] - sum) > tol + std::abs(sum) * 1e-18L + 1024) error("sum %d after the row", i);
     }
   }
-  std::printf("  %d rows, z within %.3f of its tolerance, H within %.3f of z F\n", formed, worst_z, worst_h);
+  std::printf("  %d rows and %d lines not steady, z within %.3f of its tolerance, H within %.3f of z F\n", formed,
+              unsteady, worst_z, worst_h);
   return errors == 0;
 }
 
@@ -1382,6 +1416,153 @@ bool case_beat_image() {
       error("NUM_CH %d f1 %.2f: mode %d nu %d", c.m, c.f1, ctx.mode, row.nu);
   }
   std::printf("  worst image error %.1f%%\n", 100 * worst);
+  return errors == 0;
+}
+
+// the steadiness test: the sums of a steady tone with its image form the row and those of a
+// complex Gaussian Y(b) do not, BN sum q^2 / (sum q)^2 against 9/8 in double; on sums of every
+// scale the model holds the line steady up to exactly the last BTq where the test on 128 bits
+// holds, and the modes do not change without the row
+bool case_beat_steady() {
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  double tone_worst = 0;
+  double noise_least = 1e9;
+  int tones = 0;
+  int noises = 0;
+  for (int trial = 0; trial < 400; ++trial) {
+    const bool tone = trial % 2 == 0;
+    const int m = 4 << (trial % 3);
+    BeatCtx ctx;
+    ctx.valid = true;
+    ctx.bin = 4 + static_cast<int>(rng() % 249);
+    ctx.mode = 1 + static_cast<int>(rng() % (m / 2));
+    ctx.mirror = rng() % 2 == 0;
+    ctx.freq = 64 * ctx.bin + static_cast<int>(rng() % 65) - 32;
+    ctx.factor = 30000 + static_cast<int64_t>(rng() % 900000);
+    const cplx h = std::polar(uniform(0.0, 0.03), uniform(0, 2 * kPi));
+    const double level = std::ldexp(1.0, 8 + static_cast<int>(rng() % 3));
+    const int blocks = 64 + static_cast<int>(rng() % 1000);
+    BeatSums sums;
+    bool sat = false;
+    long double sq = 0, sq2 = 0;
+    for (int b = 0; b < blocks; ++b) {
+      const int de = static_cast<int>(rng() % 7) - 3;
+      const double scale = level * std::ldexp(1.0, -de);
+      cplx y;
+      if (tone) {
+        const cplx a = std::polar(scale, uniform(0, 2 * kPi));
+        y = a + h * std::conj(a);
+      } else {
+        y = cplx(scale * gauss(rng), scale * gauss(rng)) / std::sqrt(2.0);
+      }
+      Spectrum spec{};
+      spec.re[ctx.bin] = static_cast<int32_t>(std::clamp(std::round(y.real()), -32767.0, 32767.0));
+      spec.im[ctx.bin] = static_cast<int32_t>(std::clamp(std::round(y.imag()), -32767.0, 32767.0));
+      const BeatBlock blk = beat_products(spec, ctx);
+      const long double q = std::ldexp(static_cast<long double>(blk.q), 2 * de);
+      sq += q;
+      sq2 += q * q;
+      beat_add(sums, blk, de, &sat);
+    }
+    std::vector<ModeSums> modes(m / 2);
+    for (ModeSums& ms : modes) ms.s0 = static_cast<int64_t>(rng() >> (2 + rng() % 40)) + 1;
+    const std::vector<ModeSums> before = modes;
+    const BeatRow row = beat_row(sums, ctx, modes);
+    const double ratio = static_cast<double>(blocks * sq2 / (sq * sq));
+    if (sat) error("beat sums saturated");
+    if (tone) {
+      tone_worst = std::max(tone_worst, ratio);
+      ++tones;
+    } else {
+      noise_least = std::min(noise_least, ratio);
+      ++noises;
+    }
+    const bool want = ratio < 9.0 / 8.0;
+    if (want != tone || row.steady != tone || row.formed != tone || ref_steady(sums) != tone)
+      error("%s: ratio %.4f, steady %d, formed %d", tone ? "tone" : "noise", ratio, row.steady, row.formed);
+    if (!tone) {
+      const ModeSums& a = modes[ctx.mode - 1];
+      const ModeSums& b = before[ctx.mode - 1];
+      if (a.ure != b.ure || a.uim != b.uim || a.vre != b.vre || a.vim != b.vim || a.s0 != b.s0 || a.s1 != b.s1 ||
+          a.s2 != b.s2)
+        error("a mode moved without the row");
+    }
+  }
+
+  // the last steady BTq by bisection on the reference, the model checked on either side of it;
+  // every tenth BN is 2^j under q' = odd 2^17 at s = 8, where 9 q' q' / (8 BN) is a whole u and
+  // the next BTq after the last steady one ties the two sides
+  int edges = 0;
+  int eu_zero = 0;
+  int ties = 0;
+  for (int trial = 0; trial < 20000; ++trial) {
+    BeatSums sums;
+    sums.n = trial % 5 == 0 ? 2 + static_cast<uint32_t>(rng() % 30) : 2 + static_cast<uint32_t>(rng() % 65534);
+    sums.q = static_cast<int64_t>((rng() >> 1) >> (rng() % 63)) | 1;
+    const bool tie = trial % 10 == 0;
+    int64_t tie_tq = 0;
+    if (tie) {
+      const int j = 1 + static_cast<int>(rng() % 15);
+      const int64_t odd = (int64_t{1} << 12) + 2 * static_cast<int64_t>(rng() % 2048) + 1;
+      sums.n = 1u << j;
+      sums.q = (odd << 25) | static_cast<int64_t>(rng() % 256);
+      tie_tq = 9 * odd * odd << (31 - j);
+    }
+    BeatCtx ctx;
+    ctx.valid = true;
+    ctx.bin = 100;
+    ctx.mode = 1;
+    ctx.freq = 6400;
+    ctx.factor = 65536;
+    auto steady_at = [&](int64_t tq) {
+      BeatSums at = sums;
+      at.tq = tq;
+      return ref_steady(at);
+    };
+    int64_t lo = 0;
+    int64_t hi = INT64_MAX;
+    if (!steady_at(lo)) error("BTq 0 is not steady");
+    if (steady_at(hi)) {
+      lo = hi;
+    } else {
+      while (hi - lo > 1) {
+        const int64_t mid = lo + (hi - lo) / 2;
+        (steady_at(mid) ? lo : hi) = mid;
+      }
+    }
+    if (tie) {
+      if (lo != tie_tq - 1) error("n %u BQ %lld: last steady BTq %lld, tie at %lld", sums.n, static_cast<long long>(sums.q),
+                                  static_cast<long long>(lo), static_cast<long long>(tie_tq));
+      ++ties;
+    }
+    const int64_t picks[4] = {lo, lo == INT64_MAX ? lo : lo + 1, lo > 0 ? lo - 1 : 0,
+                              static_cast<int64_t>(rng() >> 1) >> (rng() % 63)};
+    for (int i = 0; i < 4; ++i) {
+      sums.tq = picks[i];
+      std::vector<ModeSums> modes(1);
+      modes[0].s0 = int64_t{1} << 30;
+      const BeatRow row = beat_row(sums, ctx, modes);
+      const bool want = i < 3 ? picks[i] <= lo : ref_steady(sums);
+      if (row.steady != want || row.formed != want || ref_steady(sums) != want)
+        error("n %u BQ %lld BTq %lld: steady %d formed %d, last steady BTq %lld", sums.n,
+              static_cast<long long>(sums.q), static_cast<long long>(sums.tq), row.steady, row.formed,
+              static_cast<long long>(lo));
+    }
+    if (lo < INT64_MAX) {
+      ++edges;
+      const int s = std::max(63 - __builtin_clzll(static_cast<uint64_t>(sums.q)) - 29, 0);
+      const unsigned __int128 u = 2 * s >= 16 ? static_cast<unsigned __int128>(lo) >> (2 * s - 16)
+                                              : static_cast<unsigned __int128>(lo) << (16 - 2 * s);
+      eu_zero += u >> 31 == 0;
+    }
+  }
+  if (edges < 10000 || eu_zero < 1000 || edges - eu_zero < 1000 || ties < 1000)
+    error("%d sums with a steady limit, %d of them at eu = 0 and %d at a tie", edges, eu_zero, ties);
+  if (tones < 100 || noises < 100 || tone_worst >= 1.0625 || noise_least <= 1.25)
+    error("tone ratio up to %.4f, noise ratio down to %.4f", tone_worst, noise_least);
+  std::printf("  BN sum q^2 / (sum q)^2 up to %.4f over %d tones and down to %.4f over %d noise bins, %d limits, "
+              "%d at eu = 0 and %d at a tie\n",
+              tone_worst, tones, noise_least, noises, edges, eu_zero, ties);
   return errors == 0;
 }
 
@@ -2068,6 +2249,7 @@ int main(int argc, char** argv) {
       {"beat_sums", case_beat_sums},
       {"beat_row", case_beat_row},
       {"beat_image", case_beat_image},
+      {"beat_steady", case_beat_steady},
       {"capture_offsets", case_capture_offsets},
       {"path_plain", case_path_plain},
       {"path_drops", case_path_drops},

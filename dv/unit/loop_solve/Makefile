@@ -2,7 +2,7 @@ UNIT := loop_solve
 
 # NUM_CH of the three builds
 SETS := 4 8 16
-CASES_PER_SET := 11
+CASES_PER_SET := 12
 
 TABLES ?= rtl/tic_est_tables_pkg.sv
 RTL := rtl/tic_pkg.sv $(TABLES) rtl/tic_loop_recip.sv rtl/tic_loop_solve_mul.sv \

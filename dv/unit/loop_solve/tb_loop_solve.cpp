@@ -62,6 +62,7 @@ using u128 = unsigned __int128;
 constexpr int kSelBpre = 7;
 constexpr int kSelBtim = 11;
 constexpr int kSelBn = 12;
+constexpr int kSelBtq = 13;
 constexpr int kSelS0 = 4;
 constexpr int kSelS1 = 5;
 constexpr int kSelS2 = 6;
@@ -79,6 +80,7 @@ struct Beat {
   int64_t bq = 0;
   int64_t btre = 0;
   int64_t btim = 0;
+  int64_t btq = 0;
   uint16_t bn = 0;
 };
 
@@ -93,6 +95,7 @@ uint64_t beat_port(const Beat& b) {
 uint64_t beat_sum(const Beat& b, int sel) {
   const int64_t v[5] = {b.bpre, b.bpim, b.bq, b.btre, b.btim};
   if (sel == kSelBn) return b.bn;
+  if (sel == kSelBtq) return static_cast<uint64_t>(b.btq);
   return static_cast<uint64_t>(v[sel - kSelBpre]);
 }
 
@@ -132,8 +135,51 @@ void within(i128 x, int width, const char* what) {
   if (hit) reference_fault(what);
 }
 
+// the steadiness test, 8 BN um 2^eu < 9 q' q', for BQ > 0; a negative BTq gives a negative
+// left side
+struct Steady {
+  bool steady = false;
+  int s = 0;
+  int eu = 0;
+  i128 left = 0;
+  i128 right = 0;
+};
+
+Steady steadiness(const Beat& b) {
+  Steady st;
+  st.s = std::max(lo128(static_cast<u128>(b.bq)) - 29, 0);
+  const i128 q = sh128(b.bq, st.s);
+  const i128 u = sh128(b.btq, 2 * st.s - 16);
+  st.right = 9 * q * q;
+  if (u < 0) {
+    st.left = 8 * i128{b.bn} * u;
+  } else {
+    st.eu = std::max(lo128(static_cast<u128>(u | 1)) - 30, 0);
+    const i128 um = sh128(u, st.eu);
+    within(um, 32, "um");
+    st.left = 8 * i128{b.bn} * um * (i128{1} << st.eu);
+  }
+  st.steady = st.left < st.right;
+  return st;
+}
+
+// the largest BTq that is steady with the other sums of b, INT64_MAX when every one is
+int64_t steady_limit(Beat b) {
+  b.btq = INT64_MAX;
+  if (steadiness(b).steady) return INT64_MAX;
+  int64_t lo = 0;
+  int64_t hi = INT64_MAX;
+  while (hi - lo > 1) {
+    b.btq = lo + (hi - lo) / 2;
+    (steadiness(b).steady ? lo : hi) = b.btq;
+  }
+  return lo;
+}
+
 struct Row {
   bool on = false;
+  bool ready = false;
+  bool steady = false;
   int s = 0;
   int et = 0;
   int ew = 0;
@@ -145,10 +191,14 @@ struct Row {
   i128 d[kSums] = {};
 };
 
+// the terms are formed for a line that is not steady as well, with on clear
 Row beat_row(const Beat& b, int64_t s0) {
   Row r;
   if (!b.valid || b.bn < 2 || b.bq <= 0 || s0 <= 0) return r;
-  r.on = true;
+  const Steady st = steadiness(b);
+  r.ready = true;
+  r.steady = st.steady;
+  r.on = st.steady;
   r.s = std::max(lo128(static_cast<u128>(b.bq)) - 29, 0);
   const i128 q = sh128(b.bq, r.s);
   const i128 p[2] = {sh128(b.bpre, r.s), sh128(b.bpim, r.s)};
@@ -333,7 +383,7 @@ class Bench : public UnitBench<Vtic_loop_solve> {
     const bool rd = dut_->o_sum_rd;
     const int mode = dut_->o_sum_mode;
     const int sel = dut_->o_sum_sel;
-    const bool known = (sel < kSums && mode < kModes) || (sel >= kSelBpre && sel <= kSelBn);
+    const bool known = (sel < kSums && mode < kModes) || (sel >= kSelBpre && sel <= kSelBtq);
     if (rd) {
       if (!dut_->o_busy) error("sum read while idle");
       if (!known) error("read of mode %d sum %d", mode, sel);
@@ -359,7 +409,7 @@ class Bench : public UnitBench<Vtic_loop_solve> {
   void check_reads() {
     std::size_t first = 0;
     if (beat_.valid) {
-      int beat_reads[kSelBn + 1] = {};
+      int beat_reads[kSelBtq + 1] = {};
       int s0_reads = 0;
       while (first < reads_.size() && (reads_[first].second >= kSelBpre ||
                                        (reads_[first].second == kSelS0 && s0_reads == 0))) {
@@ -373,7 +423,7 @@ class Bench : public UnitBench<Vtic_loop_solve> {
         ++first;
       }
       check(s0_reads == 1, "S0 read %d times for the row", s0_reads);
-      for (int sel = kSelBpre; sel <= kSelBn; ++sel) {
+      for (int sel = kSelBpre; sel <= kSelBtq; ++sel) {
         check(beat_reads[sel] == 1, "beat sum %d read %d times", sel, beat_reads[sel]);
       }
     }
@@ -487,9 +537,9 @@ class Bench : public UnitBench<Vtic_loop_solve> {
     }
     if (beat_.valid) {
       std::printf("    beat mode %d mirror %d freq %d factor %d BN %u: %" PRId64 " %" PRId64
-                  " %" PRId64 " %" PRId64 " %" PRId64 "\n",
+                  " %" PRId64 " %" PRId64 " %" PRId64 " %" PRId64 "\n",
                   beat_.mode, beat_.mirror, beat_.freq, beat_.factor, beat_.bn, beat_.bpre,
-                  beat_.bpim, beat_.bq, beat_.btre, beat_.btim);
+                  beat_.bpim, beat_.bq, beat_.btre, beat_.btim, beat_.btq);
     }
   }
 
@@ -1033,7 +1083,16 @@ Beat random_context(std::mt19937& rng) {
   return b;
 }
 
-// sums over 64 bits of every length and sign, BQ positive and BN at least 2
+uint64_t below(std::mt19937& rng, uint64_t limit) { return random_u64(rng) % (limit + 1); }
+
+// a BTq that keeps the line steady, most often within 1/8 of the limit, where the sums of a
+// steady tone fall
+void steady_btq(std::mt19937& rng, Beat& b) {
+  const uint64_t limit = static_cast<uint64_t>(steady_limit(b));
+  b.btq = static_cast<int64_t>(rng() % 4 == 0 ? below(rng, limit) : limit - below(rng, limit / 8));
+}
+
+// sums over 64 bits of every length and sign, BQ positive, BN at least 2 and a steady line
 void random_beat_sums(std::mt19937& rng, Beat& b) {
   b.bpre = random_wide(rng);
   b.bpim = random_wide(rng);
@@ -1041,20 +1100,15 @@ void random_beat_sums(std::mt19937& rng, Beat& b) {
   b.btim = random_wide(rng);
   b.bq = with_lead(rng, rng() % 63);
   b.bn = static_cast<uint16_t>(rng() % 4 == 0 ? 2 + rng() % 30 : 2 + rng() % 65534);
+  steady_btq(rng, b);
 }
 
-// the beat sums of blocks whose bin holds A + h conj(A), A at a random phase per block and at
-// an exponent E that moves by up to 3 from the first block's, scaled as the estimator scales them
-void block_beat_sums(std::mt19937& rng, Beat& b, std::complex<double> h, double amp, int blocks) {
-  std::uniform_real_distribution<double> unit(0.0, 1.0);
-  const double pi = std::acos(-1.0);
-  b.bpre = b.bpim = b.bq = b.btre = b.btim = 0;
-  b.bn = static_cast<uint16_t>(blocks);
+// beat sums of blocks of Y(b) at exponent steps dE, scaled as the estimator scales them
+void add_blocks(Beat& b, const std::vector<std::pair<std::complex<double>, int>>& ys) {
+  b.bpre = b.bpim = b.bq = b.btre = b.btim = b.btq = 0;
+  b.bn = static_cast<uint16_t>(ys.size());
   auto add = [](int64_t& acc, i128 v) { acc = static_cast<int64_t>(sat128(acc + v, 64, nullptr)); };
-  for (int j = 0; j < blocks; ++j) {
-    const int de = static_cast<int>(rng() % 7) - 3;
-    const std::complex<double> a = std::polar(amp * std::ldexp(1.0, -de), 2 * pi * unit(rng));
-    const std::complex<double> y = a + h * std::conj(a);
+  for (const auto& [y, de] : ys) {
     const int64_t yre = std::clamp<int64_t>(std::llround(y.real()), -32768, 32767);
     const int64_t yim = std::clamp<int64_t>(std::llround(y.imag()), -32768, 32767);
     const int64_t pre = yre * yre - yim * yim;
@@ -1065,7 +1119,35 @@ void block_beat_sums(std::mt19937& rng, Beat& b, std::complex<double> h, double 
     add(b.bq, sh128(q, -2 * de));
     add(b.btre, sh128((i128{pre} * q) >> 16, -4 * de));
     add(b.btim, sh128((i128{pim} * q) >> 16, -4 * de));
+    add(b.btq, sh128((i128{q} * q) >> 16, -4 * de));
   }
+}
+
+// the beat sums of blocks whose bin holds A + h conj(A), A at a random phase per block and at
+// an exponent E that moves by up to 3 from the first block's
+void block_beat_sums(std::mt19937& rng, Beat& b, std::complex<double> h, double amp, int blocks) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const double pi = std::acos(-1.0);
+  std::vector<std::pair<std::complex<double>, int>> ys;
+  for (int j = 0; j < blocks; ++j) {
+    const int de = static_cast<int>(rng() % 7) - 3;
+    const std::complex<double> a = std::polar(amp * std::ldexp(1.0, -de), 2 * pi * unit(rng));
+    ys.push_back({a + h * std::conj(a), de});
+  }
+  add_blocks(b, ys);
+}
+
+// the beat sums of blocks whose bin holds band-limited noise, a complex Gaussian Y(b) of sigma
+// in each part
+void noise_beat_sums(std::mt19937& rng, Beat& b, double sigma, int blocks) {
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  std::vector<std::pair<std::complex<double>, int>> ys;
+  for (int j = 0; j < blocks; ++j) {
+    const int de = static_cast<int>(rng() % 7) - 3;
+    const double scale = sigma * std::ldexp(1.0, -de);
+    ys.push_back({std::complex<double>(scale * gauss(rng), scale * gauss(rng)), de});
+  }
+  add_blocks(b, ys);
 }
 
 // what the runs of a case reached
@@ -1237,13 +1319,15 @@ bool beat_blocks(Bench& tb) {
     const std::complex<double> want = b.mirror ? std::conj(h) : h;
     const std::complex<double> got(std::ldexp(static_cast<double>(row.h[0]), -24),
                                    std::ldexp(static_cast<double>(row.h[1]), -24));
-    const double err = std::abs(got - want) / (std::abs(h) + 0.001);
+    // the random phases of BN blocks leave z off by about 0.8 / sqrt(BN) of the image, and by
+    // up to about four times that in the tail
+    const double err = std::abs(got - want) / (std::abs(h) + 0.001) * std::sqrt(b.bn);
     worst = std::max(worst, err);
-    tb.check(row.on && err < 0.25, "H %.5f%+.5fj against the image %.5f%+.5fj", got.real(),
-             got.imag(), want.real(), want.imag());
+    tb.check(row.on && err < 4.0, "H %.5f%+.5fj against the image %.5f%+.5fj, BN %u", got.real(),
+             got.imag(), want.real(), want.imag(), b.bn);
     tb.solve_and_compare(20);
   }
-  std::printf("  beat_blocks: worst error of H %.3f of the image\n", worst);
+  std::printf("  beat_blocks: worst error of H %.3f / sqrt(BN) of the image\n", worst);
   return tb.end();
 }
 
@@ -1303,6 +1387,7 @@ bool beat_edges(Bench& tb) {
           b.freq = 8192 + rng() % 8192;
           b.factor = (1 << 20) - 1;
           b.bq = 1 + rng() % 4096;
+          steady_btq(rng, b);
         }
         const Row r = beat_row(b, m.s0);
         for (int f = 0; f < kSums; ++f) {
@@ -1317,11 +1402,247 @@ bool beat_edges(Bench& tb) {
         b.freq = 0;
         break;
     }
+    steady_btq(rng, b);
     tb.beat() = b;
     run_beat(tb, cover, 4 + rng() % 30);
   }
   cover.require(tb);
   cover.print("beat_edges");
+  return tb.end();
+}
+
+// BN and BQ for which the u of the last steady BTq has its leading one at 30 + eu, with BQ at
+// s = 0 (range 0) or in one of the three ranges of s > 0; 9 q' q' / (8 BN) is put in the middle
+// of its octave, and q' at 2^30 - 1 for odd eu above s = 0; false where no BN of 2 to 65535
+// does, and the top eu of 29 is reached only by BN = 2 under q' near 2^30, which puts
+// 9 q' q' / 16 just above 2^59
+bool limit_sums(std::mt19937& rng, Beat& b, int range, int eu) {
+  const double v = (eu == 29 ? 1.125 : 1.5) * std::ldexp(1.0, 30 + eu);
+  if (range == 0) {
+    const double bn_max = std::min(65535.0, std::floor(0.7 * std::ldexp(1.0, 30 - eu)));
+    if (bn_max < 2) return false;
+    b.bn = static_cast<uint16_t>(2 + rng() % static_cast<uint32_t>(bn_max - 1));
+    b.bq = std::llround(std::sqrt(8.0 * b.bn * v / 9.0));
+    if (b.bq >= (int64_t{1} << 30)) return false;
+  } else {
+    const int lead_max = std::min(62, 29 + (47 - eu) / 2);
+    const int lead = range == 1   ? 30 + static_cast<int>(rng() % 7)
+                     : range == 2 ? 37
+                     : lead_max < 38 ? -1
+                                     : 38 + static_cast<int>(rng() % (lead_max - 37));
+    if (lead < 0) return false;
+    const int s = lead - 29;
+    const int64_t q = eu % 2 == 1 ? (int64_t{1} << 30) - 1 - static_cast<int64_t>(rng() % 64)
+                                  : with_lead(rng, 29);
+    const double bn = std::round(9.0 * static_cast<double>(q) * static_cast<double>(q) / (8.0 * v));
+    if (bn < 2 || bn > 65535) return false;
+    b.bn = static_cast<uint16_t>(bn);
+    b.bq = (q << s) | static_cast<int64_t>(random_u64(rng) & ((int64_t{1} << s) - 1));
+  }
+  return steady_limit(b) < INT64_MAX;
+}
+
+// a BN of 2^j and q' = odd 2^17 at s = 8 or 9, for which 9 q' q' / (8 BN) is a u that the
+// shift of BTq and the mantissa um both keep whole; the BTq of that u is returned
+int64_t tie_sums(std::mt19937& rng, Beat& b) {
+  const int j = 1 + static_cast<int>(rng() % 15);
+  const int s = 8 + static_cast<int>(rng() % 2);
+  const int64_t odd = (int64_t{1} << 12) + 2 * static_cast<int64_t>(rng() % 2048) + 1;
+  const int64_t q = odd << 17;
+  b.bn = static_cast<uint16_t>(1 << j);
+  b.bq = (q << s) | static_cast<int64_t>(rng() % (1u << s));
+  const int64_t u = 9 * odd * odd << (31 - j);
+  return u << (2 * s - 16);
+}
+
+// the smallest BTq whose left side reaches 2^64, INT64_MAX when none does
+int64_t wide_limit(Beat b) {
+  auto wide = [&](int64_t btq) {
+    b.btq = btq;
+    return steadiness(b).left >= (i128{1} << 64);
+  };
+  if (!wide(INT64_MAX)) return INT64_MAX;
+  int64_t lo = 0;
+  int64_t hi = INT64_MAX;
+  while (hi - lo > 1) {
+    const int64_t mid = lo + (hi - lo) / 2;
+    (wide(mid) ? hi : lo) = mid;
+  }
+  return hi;
+}
+
+struct SteadyCover {
+  int formed = 0;
+  int refused = 0;
+  int edges = 0;
+  int would_differ = 0;
+  int high_right = 0;
+  int wide = 0;
+  int negative = 0;
+  uint64_t eu_seen = 0;
+  double tone_worst = 0;
+  double noise_least = 1e9;
+};
+
+// one run on sums whose steadiness is known, the row compared with the model's own test
+void steady_run(Bench& tb, SteadyCover& cover, const Beat& b, bool want, const char* what,
+                bool edge) {
+  tb.beat() = b;
+  const Row row = beat_row(b, tb.sums()[b.mode - 1].s0);
+  const Steady st = steadiness(b);
+  tb.check(row.ready && row.steady == want && row.on == want,
+           "%s: row ready %d steady %d, steady %d wanted (BN %u BQ %" PRId64 " BTq %" PRId64 ")",
+           what, row.ready, row.steady, want, b.bn, b.bq, b.btq);
+
+  sp::BeatSums sums;
+  sums.pre = b.bpre;
+  sums.pim = b.bpim;
+  sums.q = b.bq;
+  sums.tre = b.btre;
+  sums.tim = b.btim;
+  sums.tq = b.btq;
+  sums.n = b.bn;
+  sp::BeatCtx ctx;
+  ctx.valid = b.valid;
+  ctx.bin = b.bin;
+  ctx.mode = b.mode;
+  ctx.mirror = b.mirror;
+  ctx.freq = b.freq;
+  ctx.factor = b.factor;
+  std::vector<sp::ModeSums> model_modes = tb.sums();
+  const sp::BeatRow model_row = sp::beat_row(sums, ctx, model_modes);
+  tb.check(model_row.steady == row.steady && model_row.formed == row.on,
+           "%s: the model has steady %d formed %d", what, model_row.steady, model_row.formed);
+
+  // a decision at the edge is seen only where the row moves the result
+  if (edge) {
+    Row forced = row;
+    forced.on = true;
+    const Result plain = model_solve(tb.sums(), 20);
+    const Result with = model_solve(with_row(tb.sums(), b, forced), 20);
+    bool differ = with.held != plain.held;
+    for (int c = 0; c < NUM_CH; ++c) {
+      differ |= with.ge[c] != plain.ge[c] || with.te[c] != plain.te[c];
+    }
+    cover.would_differ += differ;
+    ++cover.edges;
+    cover.eu_seen |= uint64_t{1} << st.eu;
+    cover.high_right += st.right >= (i128{1} << 63);
+  }
+  cover.wide += st.left >= (i128{1} << 64);
+  cover.negative += b.btq < 0;
+  ++(row.on ? cover.formed : cover.refused);
+  tb.solve_and_compare(20);
+}
+
+// the row on either side of the steadiness boundary at every eu, at an exact tie and where the
+// left side reaches 2^64, for the sums of a steady tone and of noise, and for BTq of every
+// length and sign
+bool beat_steady(Bench& tb) {
+  tb.begin("beat_steady");
+  std::mt19937& rng = tb.rng();
+  SteadyCover cover;
+  auto fresh = [&]() {
+    for (auto& m : tb.sums()) m = random_solvable(rng);
+    Beat b = random_context(rng);
+    random_beat_sums(rng, b);
+    return b;
+  };
+
+  // one and two units of BTq below and above the last steady value, at every eu there
+  int ranges[4] = {};
+  for (int eu = 0; eu <= 29; ++eu) {
+    for (int range = 0; range < 4; ++range) {
+      Beat b = fresh();
+      if (!limit_sums(rng, b, range, eu)) continue;
+      const int64_t limit = steady_limit(b);
+      b.btq = limit;
+      tb.check(steadiness(b).eu == eu, "limit at eu %d, %d wanted", steadiness(b).eu, eu);
+      ++ranges[range];
+      for (int step = -1; step <= 2; ++step) {
+        b.btq = limit + step;
+        steady_run(tb, cover, b, step <= 0, "limit", true);
+      }
+    }
+  }
+
+  // the tie 8 BN um 2^eu = 9 q' q', which is not steady, and one unit of BTq below it
+  int ties = 0;
+  for (int run = 0; run < 40; ++run) {
+    Beat b = fresh();
+    const int64_t tie = tie_sums(rng, b);
+    b.btq = tie;
+    const Steady exact = steadiness(b);
+    tb.check(exact.left == exact.right, "tie misbuilt, BN %u BQ %" PRId64 " BTq %" PRId64, b.bn,
+             b.bq, b.btq);
+    tb.check(steady_limit(b) == tie - 1, "the steady limit is not one below the tie");
+    b.btq = tie - run % 2;
+    steady_run(tb, cover, b, run % 2 == 1, "tie", true);
+    ++ties;
+  }
+
+  // a left side at 2^64 and just below it, which the 64 bits of the compare must tell apart
+  for (int run = 0; run < 40; ++run) {
+    Beat b = fresh();
+    if (run % 4 == 0) b.bq = with_lead(rng, rng() % 30);
+    int64_t first = wide_limit(b);
+    if (first == INT64_MAX) {
+      b.bq = with_lead(rng, rng() % 30);
+      first = wide_limit(b);
+    }
+    b.btq = first - run % 2;
+    steady_run(tb, cover, b, false, "2^64", false);
+  }
+
+  // a steady tone with its image, and a complex Gaussian Y(b), with BN sum q^2 / (sum q)^2
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  for (int run = 0; run < 40; ++run) {
+    Beat b = fresh();
+    const bool tone = run % 2 == 0;
+    if (tone) {
+      const std::complex<double> h = std::polar(0.03 * unit(rng), 2 * std::acos(-1.0) * unit(rng));
+      block_beat_sums(rng, b, h, 500 + rng() % 3000, 32 + rng() % 400);
+    } else {
+      noise_beat_sums(rng, b, 200 + rng() % 2000, 64 + rng() % 400);
+    }
+    const double ratio = static_cast<double>(b.bn) * std::ldexp(static_cast<double>(b.btq), 16) /
+                         (static_cast<double>(b.bq) * static_cast<double>(b.bq));
+    if (tone) {
+      cover.tone_worst = std::max(cover.tone_worst, ratio);
+    } else {
+      cover.noise_least = std::min(cover.noise_least, ratio);
+    }
+    steady_run(tb, cover, b, tone, tone ? "tone" : "noise", false);
+  }
+
+  // BTq of any length and sign, where a negative one gives a negative left side
+  for (int run = 0; run < 40; ++run) {
+    Beat b = fresh();
+    b.btq = run % 4 == 0 ? INT64_MIN + static_cast<int64_t>(rng() % 2) : random_wide(rng);
+    steady_run(tb, cover, b, steadiness(b).steady, "random", false);
+  }
+
+  const std::pair<const char*, int> need[] = {
+      {"s = 0", ranges[0]},       {"0 < 2 s < 16", ranges[1]},
+      {"2 s = 16", ranges[2]},    {"2 s > 16", ranges[3]},
+      {"9 q' q' at 2^63 or above", cover.high_right},
+      {"a left side at 2^64", cover.wide},
+      {"a negative BTq", cover.negative}};
+  for (const auto& n : need) tb.check(n.second > 0, "no run with %s", n.first);
+  for (int eu = 0; eu <= 29; ++eu) {
+    tb.check(cover.eu_seen >> eu & 1, "no run at the edge with eu = %d", eu);
+  }
+  tb.check(cover.would_differ > cover.edges * 3 / 4,
+           "the row would have changed only %d of %d runs at the edge", cover.would_differ,
+           cover.edges);
+  tb.check(cover.tone_worst < 1.0625 && cover.noise_least > 1.25,
+           "BN sum q^2 / (sum q)^2 up to %.4f for tones, down to %.4f for noise", cover.tone_worst,
+           cover.noise_least);
+  std::printf("  beat_steady: %d rows formed and %d refused, %d ties; %d of %d runs at the edge "
+              "would have changed with the row; BN sum q^2 / (sum q)^2 up to %.4f for tones and "
+              "down to %.4f for noise\n",
+              cover.formed, cover.refused, ties, cover.would_differ, cover.edges,
+              cover.tone_worst, cover.noise_least);
   return tb.end();
 }
 
@@ -1332,6 +1653,6 @@ int main(int argc, char** argv) {
   Bench tb(static_cast<uint32_t>(seed_plusarg()));
   const std::vector<Case> cases = {protocol,  random_full, random_posed, hold_kinds,
                                    group_shifts, saturation, realistic,  beat_off,
-                                   beat_random,  beat_blocks, beat_edges};
+                                   beat_random,  beat_blocks, beat_edges,  beat_steady};
   return run_cases(tb, cases);
 }
