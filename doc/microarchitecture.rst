@@ -359,6 +359,31 @@ and at TONE_TH itself a cold start at ``DATA_W`` 10 with ±64 LSB offsets and
 noise at a quarter of full scale trips most of its sub-blocks. A tone at
 ``k fs / NUM_CH`` gives about 1.2 in every sub-block it fills.
 
+The step tests take the change from the sub-block before, whose sums are
+``S'_c``, ``A'_c`` and ``L'``:
+
+.. code-block:: text
+
+   DS = sum_c (S_c - S'_c)^2        DA = sum_c (A_c - A'_c)^2
+
+   NUM_CH * DS * 2^16 > TONE_TH * (L + L')^2     DC-class step
+   NUM_CH * DA * 2^16 > TONE_TH * (L + L')^2     alternating step
+
+A step test applies only when every word slot of both sub-blocks is valid and
+neither is quiet. A sub-block that meets a step test meets the condition of
+the tone test of the same class. ``S_c - S'_c`` and ``A_c - A'_c`` fit in 19
+bits signed and ``L + L'`` in 21 bits. The sums of a tone at
+``k fs / NUM_CH + d`` turn by ``2 pi 128 d`` from one sub-block to the next,
+so near the band edge consecutive sums are almost opposite and their change
+carries nearly four times the power of one, while the ratio of the plain test
+falls with ``sinc^2(128 d)`` and stops tripping at about 0.0036 fs. A channel
+offset adds the same amount to both sums and drops out of the change, so the
+step tests gate a steady tone out to the same distance whether the loops have
+converged or not. The large offsets of a cold start raise only the plain test,
+at most to about 0.0041 fs at ``DATA_W`` 10, which lies inside that distance.
+A tone at the multiple itself leaves the change near zero and is gated by the
+plain test.
+
 A sub-block trips a test when it meets the test's condition or when the test
 is held. A sub-block that does not meet the DC-class condition still trips
 the DC-class test when all of the following are true, with the thresholds
@@ -367,9 +392,12 @@ sampled for its block:
 - ``L^2 >= POW_MIN * 2^14``
 - the sub-block before it tripped the DC-class test
 - one of the 32 sub-blocks before it met the DC-class condition
-- ``NUM_CH * (MS + floor(MS / 8) + floor(MS / 16)) * 2^15 > TONE_TH * L^2``
+- ``NUM_CH * (MS + floor(MS / 8) + floor(MS / 16)) * 2^15 > TONE_TH * L^2``,
+  or the step test applies and
+  ``NUM_CH * (DS + floor(DS / 8) + floor(DS / 16)) * 2^16 > TONE_TH * (L + L')^2``
 
-The alternating test is held in the same way on AS, at ``NUM_CH`` 4 only. A
+The alternating test is held in the same way on AS and DA, at ``NUM_CH`` 4
+only. A
 held test counts as tripped in the tone gate, in the block reasons and in the
 hold of the next sub-block. Before the first sub-block after reset no test has
 tripped and no condition has been met, and a quiet sub-block ends every hold.
@@ -521,7 +549,8 @@ Reset defaults and their reasons:
      - 0.30
      - a cold start at ``DATA_W`` 10 with ±64 LSB offsets and noise at a quarter
        of full scale reaches 0.20, a block that is 80% blind tone reaches 0.6,
-       and the sub-block test trips above 0.60 and holds above 0.51
+       and the sub-block test trips above 0.60 and holds above 0.51, its step
+       test above 0.30 and 0.25
    * - RHO_DC_TH
      - 0.995
      - passes 0.02 fs (0.992), stops below about 0.016 fs
@@ -536,17 +565,17 @@ Reset defaults and their reasons:
      - pulsed traffic with 20% duty keeps about half its blocks
 
 The blind bands follow from these tests at the default thresholds. A steady
-tone within 0.004 fs of a multiple of ``fs / NUM_CH``, or at ``NUM_CH`` 4 of
-an odd multiple of fs/8, is a use case 4 input, and once the loops have
-converged the qualifier gates either every word of it or none. Within about
-0.0036 fs such a tone trips the DC-class (or alternating) sub-block test in
-every sub-block from its first trip on, and farther out it trips none, so its
-windows are whole. A cold start on a tone up to about 0.0039 fs from the
-multiple can stay without an eligible window at ``DATA_W`` 10, because the
-large offsets raise its ratio. The block tests trip only much nearer the
-tone. Every other tone from 0.02 to 0.40 fs is an input of use case 2. This
-includes a tone near an odd multiple of ``fs / (2 NUM_CH)`` at ``NUM_CH`` 8
-and 16, which no qualifier test removes.
+tone up to ``d_M`` from a multiple of ``fs / NUM_CH``, or at ``NUM_CH`` 4 from
+an odd multiple of fs/8, is a use case 4 input, where ``d_M`` is 0.00466 fs at
+``NUM_CH`` 4 and 8 and 0.00473 fs at ``NUM_CH`` 16. The qualifier gates every
+word of such a tone from its first trip on, whether the loops have converged
+or not, and it gates no word of a steady tone 0.00001 fs or more beyond
+``d_M``. The edge lies where the step ratio of the tone, swinging with the
+phase of its alias, no longer stays above the held threshold in every
+sub-block. The block tests trip only much nearer the tone. Every other tone
+from 0.02 to 0.40 fs is an input of use case 2. This includes a tone near an
+odd multiple of ``fs / (2 NUM_CH)`` at ``NUM_CH`` 8 and 16, which no
+qualifier test removes.
 
 Loops
 -----

@@ -108,7 +108,7 @@ unsigned StatsModel::judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_wo
 }
 
 unsigned StatsModel::sub_block_tones(const int64_t* s, const int64_t* alt, int64_t mag,
-                                     uint32_t tone_th, bool held) const {
+                                     uint32_t tone_th, bool held, bool step) const {
   using i128 = __int128;
   i128 ms = 0;
   i128 as = 0;
@@ -122,8 +122,9 @@ unsigned StatsModel::sub_block_tones(const int64_t* s, const int64_t* alt, int64
   }
   const i128 limit = static_cast<i128>(tone_th) * mag * mag;
   unsigned reasons = 0;
-  if (num_ch_ * ms * 32768 > limit) reasons |= est::kBrToneDc;
-  if (num_ch_ == 4 && num_ch_ * as * 32768 > limit) reasons |= est::kBrToneAlt;
+  const i128 scale = step ? 65536 : 32768;
+  if (num_ch_ * ms * scale > limit) reasons |= est::kBrToneDc;
+  if (num_ch_ == 4 && num_ch_ * as * scale > limit) reasons |= est::kBrToneAlt;
   return reasons;
 }
 
@@ -158,6 +159,7 @@ void StatsModel::push(const EstWord& word, unsigned win_log2) {
   const uint64_t sub_slots = uint64_t{1} << est::kSubWordsLog2;
   if (in_slot_ % block_slots == 0) block_cfgs_.push_back(qual);
   if (word.valid) {
+    ++sub_valid_;
     const uint64_t sub_slot = in_slot_ % sub_slots;
     for (int lane = 0; lane < est::kLanes; ++lane) {
       const int c = lane & (num_ch_ - 1);
@@ -189,8 +191,27 @@ void StatsModel::close_sub_block() {
   SubBlockVerdict v;
   v.index = sub_index_;
   const QualCfg& cfg = block_cfgs_.back();
-  const unsigned tones = sub_block_tones(sub_s_, sub_alt_, sub_mag_, cfg.tone_th);
+  unsigned tones = sub_block_tones(sub_s_, sub_alt_, sub_mag_, cfg.tone_th);
   v.quiet = sub_block_quiet(sub_mag_, cfg.pow_min);
+
+  // step tests on the change from the sub-block before, at half the threshold, when both
+  // sub-blocks are whole and neither is quiet
+  const bool full = sub_valid_ == (1 << est::kSubWordsLog2) && !v.quiet;
+  const bool step = full && prev_full_;
+  int64_t ds[est::kMaxCh] = {};
+  int64_t da[est::kMaxCh] = {};
+  for (int c = 0; c < num_ch_; ++c) {
+    ds[c] = sub_s_[c] - prev_s_[c];
+    da[c] = sub_alt_[c] - prev_alt_[c];
+  }
+  const int64_t step_mag = sub_mag_ + prev_mag_;
+  if (step) tones |= sub_block_tones(ds, da, step_mag, cfg.tone_th, false, true);
+  prev_full_ = full;
+  for (int c = 0; c < est::kMaxCh; ++c) {
+    prev_s_[c] = sub_s_[c];
+    prev_alt_[c] = sub_alt_[c];
+  }
+  prev_mag_ = sub_mag_;
   if (v.quiet) {
     v.floored = tones;
   } else {
@@ -201,6 +222,7 @@ void StatsModel::close_sub_block() {
     if (met_end_[0] != 0 && sub_index_ - met_end_[0] < 32) recent |= est::kBrToneDc;
     if (met_end_[1] != 0 && sub_index_ - met_end_[1] < 32) recent |= est::kBrToneAlt;
     v.above_held = sub_block_tones(sub_s_, sub_alt_, sub_mag_, cfg.tone_th, true);
+    if (step) v.above_held |= sub_block_tones(ds, da, step_mag, cfg.tone_th, true, true);
     v.held = v.above_held & before & recent & ~tones;
     v.reasons = tones | v.held;
     if (tones & est::kBrToneDc) met_end_[0] = sub_index_ + 1;
@@ -220,6 +242,7 @@ void StatsModel::close_sub_block() {
     sub_alt_[c] = 0;
   }
   sub_mag_ = 0;
+  sub_valid_ = 0;
 }
 
 unsigned StatsModel::sub_reasons(uint64_t sub) const {

@@ -210,9 +210,10 @@ class StatsModel {
   static int s_of(int16_t y);
   unsigned judge_block(const Sums& sums, uint32_t cnt, uint32_t ovr_words,
                        const QualCfg& cfg) const;
-  // tone tests whose ratio is above the threshold, or above the held threshold with held set
+  // tone tests whose ratio is above the threshold, or above the held threshold with held set;
+  // with step set, the sums are the change from the sub-block before and the threshold halves
   unsigned sub_block_tones(const int64_t* s, const int64_t* alt, int64_t mag, uint32_t tone_th,
-                           bool held = false) const;
+                           bool held = false, bool step = false) const;
   bool sub_block_quiet(int64_t mag, uint32_t pow_min) const;
   uint32_t ovr_limit() const { return (uint32_t{16} << ch_log2_) >> est::kOvrBlockShift; }
   unsigned judge_window(const Snapshot& snap, const QualCfg& cfg) const;
@@ -242,6 +243,12 @@ class StatsModel {
   int64_t sub_s_[est::kMaxCh] = {};
   int64_t sub_alt_[est::kMaxCh] = {};
   int64_t sub_mag_ = 0;
+  int sub_valid_ = 0;
+  // sums of the sub-block before, for the step tests
+  int64_t prev_s_[est::kMaxCh] = {};
+  int64_t prev_alt_[est::kMaxCh] = {};
+  int64_t prev_mag_ = 0;
+  bool prev_full_ = false;
   uint64_t sub_base_ = 0;           // index of sub_trips_[0]
   std::deque<unsigned> sub_trips_;  // reasons of the closed sub-blocks
   std::deque<bool> sub_quiets_;
