@@ -202,8 +202,10 @@ builds a test is restricted to; the other tests run in all three.
      - ``converge_tone``, ``adc_bandwidth_spur``, ``hold_short``
      - default
    * - convergence
-     - ``hold_band_edge`` (default, smallest), ``converge_band_edge``,
-       ``hold_band_edge_accepted`` (perf)
+     - ``hold_band_edge``
+     - default, smallest, largest
+   * - convergence
+     - ``converge_band_edge``
      - all
    * - convergence
      - ``converge_extreme``, ``hold_pulsed_tone`` (perf)
@@ -231,10 +233,11 @@ builds a test is restricted to; the other tests run in all three.
        ``est_near_shared_tones``, ``cold_offset_range_on_mode`` (perf)
      - all
    * - spectral estimator
-     - ``est_exact_tones`` (perf)
+     - ``est_exact_tones``, ``est_odd_multiple_noise``,
+       ``est_noise_steady_narrow`` (perf)
      - default, largest
    * - spectral estimator
-     - ``est_odd_multiple_tones``
+     - ``est_odd_multiple_tones``, ``est_noise_steady``
      - default, largest
    * - convergence
      - ``converge_tone_sweep``, ``converge_drop``, ``converge_noise_cold``,
@@ -297,10 +300,12 @@ checked against the model, and the model must count at least one held trip,
 one release by the limit of 32 sub-blocks and one hold ended by a quiet
 sub-block for the DC-class test, and at NUM_CH 4 for the alternating test.
 
-``hold_band_edge`` runs steady tones at 0.89 of full scale just inside the
-edge of a blind band, each from its own reset: fs/4 - 0.003574 at NUM_CH 8,
-fs/8 - 0.00387, fs/8 - 0.00372 and fs/8 + 0.00354 at NUM_CH 4, and
-fs/16 + 0.00383 at NUM_CH 16. The converter has offsets within ±40 LSB, gains
+``hold_band_edge`` runs steady tones at 0.89 of full scale inside the edge
+``d_M`` of a blind band (:doc:`microarchitecture`, Qualifier), each from its
+own reset: fs/4 - 0.003574 and fs/4 - 0.00456 at NUM_CH 8, fs/8 - 0.00387,
+fs/8 - 0.00372, fs/8 + 0.00354 and fs/8 - 0.00456 at NUM_CH 4, and
+fs/16 + 0.00383 and fs/16 + 0.00463 at NUM_CH 16. The last tone of each build
+lies 0.0001 fs inside ``d_M``. The converter has offsets within ±40 LSB, gains
 within ±2% and skews within ±0.4% of a sample period, gain and skew of zero
 mean, and 0.5 LSB rms noise. The test writes the exact correction of these
 mismatches at the tone's frequency to the foreground bank, applies it and then
@@ -308,18 +313,15 @@ writes CTRL with 0x72. The exact correction is solved from the converter model
 and the differentiator coefficients with gain and skew of zero mean, and each
 channel's derivative is taken from its gain-corrected neighbours. The active
 bank is read in every window for 2^24 aggregate samples, and no coefficient may
-move from the exact correction by more than the hold limits. A tone that the
-blind band leaves out is run as a use case 2 cold start instead. The tones
-within 0.0036 fs of the multiple, which the sub-block test gates whole, are
-run by ``hold_band_edge``, and the others, which it accepts whole, by
-``hold_band_edge_accepted`` (perf), which fails (README, known issues).
-``converge_band_edge`` runs use case 2 cold starts on tones about two bins of
-the spur FFT beyond the blind band around the same centres, on the side of
-each edge tone, and each must meet -72 dBFS after 2^24 samples.
+move from the exact correction by more than the hold limits. The test fails
+when a tone lies outside the blind band. ``converge_band_edge`` runs use case 2
+cold starts on tones 0.0001 fs beyond ``d_M`` around the same centres, on the
+side of each edge tone and moved to an odd bin, and each must meet -72 dBFS
+after 2^24 samples.
 
 A test that draws a tone takes it from 0.02 to 0.40 fs, on an odd bin of the
-65,536-point spur FFT and outside the blind bands of :doc:`microarchitecture`
-(Qualifier). ``est_near_shared_tones`` runs cold starts on tones within
+65,536-point spur FFT and farther than ``d_M`` from the centre of every blind
+band of :doc:`microarchitecture` (Qualifier). ``est_near_shared_tones`` runs cold starts on tones within
 0.0045 fs of an odd multiple of ``fs / (2 NUM_CH)``, where the images of the
 tone and of its mirror lie under one main lobe of the estimator's block. At
 NUM_CH 8 it runs 0.06192, 0.06347, 0.18854, 0.31194 and 0.31196 fs, at
@@ -338,6 +340,44 @@ Each is a cold start with CTRL written to 0x72 and the other registers at
 their reset values, and the spurs of the last 16,384 of the 2^24 samples must
 be below -72 dBFS. It takes about 100 s at the default build and 135 s at the
 largest.
+
+``est_odd_multiple_noise`` runs use case 2 on narrow band-limited noise near an
+odd multiple of ``fs / (2 NUM_CH)``. The noise is flat over its band (200
+sinusoids, 0.25 of full scale rms in all), the converter has the random
+mismatches of the requirements and 0.5 LSB rms thermal noise, and each band is
+a cold start with CTRL written to 0x72 and the other registers at their reset
+values. After 2^24 aggregate samples CTRL is written to 0x71 and the noise is
+replaced by a -1 dBFS probe at the band's centre and at each of its edges, each
+moved to an odd bin of a 16,384-point FFT. The worst spur of the three probes,
+each measured on 16,384 output samples, must be below -72 dBFS. The bands are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - NUM_CH 8
+     - NUM_CH 16
+   * - ``est_odd_multiple_noise``
+     - fs/256 at 0.31218 and 0.31342, fs/512 at 0.18750 and 0.18875, fs/1024
+       at 0.06107, fs/64 at 0.31218 and 0.18667, fs/128 at 0.18757
+     - fs/256 at 0.15593, fs/512 at 0.28125, fs/1024 at 0.21732, fs/64 at
+       0.28042
+   * - ``est_noise_steady``
+     - fs/256 at 0.31218, fs/512 at 0.18750
+     - fs/256 at 0.15593, fs/512 at 0.28125
+   * - ``est_noise_steady_narrow``
+     - fs/1024 at 0.06107
+     - fs/1024 at 0.21732
+
+``est_noise_steady`` and ``est_noise_steady_narrow`` start from a loop that
+has converged. After reset they write the exact correction of the drawn
+mismatches at the band's centre to the foreground bank and apply it, as
+``hold_band_edge`` does, and then write CTRL with 0x72. The run, the probes
+and the target are those of ``est_odd_multiple_noise``, and no observer check
+may fail. The narrow noise must not pass for a steady line in the beat row
+(:doc:`estimator`, Beat row). Several bands of ``est_odd_multiple_noise`` and
+both of ``est_noise_steady_narrow`` miss the target in the bit-exact closed
+loop, so these two are perf tests.
 
 Features and tests
 ------------------
@@ -418,8 +458,11 @@ requirements.
      - ``reset_apply_pending``, ``reset_discards_result``
    * - use case 2, convergence from cold
      - ``converge_tone`` (default build), ``est_odd_multiple_tones`` (default
-       and largest builds), ``converge_band_edge``, the convergence group and
-       ``est_near_shared_tones`` (perf)
+       and largest builds), ``converge_band_edge``, the convergence group,
+       ``est_near_shared_tones`` and ``est_odd_multiple_noise`` (perf)
+   * - use case 2, a converged loop on narrow noise
+     - ``est_noise_steady`` (default and largest builds),
+       ``est_noise_steady_narrow`` (perf)
    * - use case 3, drift
      - ``drift``, ``drift_noise_wide``, ``drift_noise_fs16`` (perf)
    * - use case 4, blind inputs

@@ -2,8 +2,10 @@
 
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdlib>
 
+#include "tic_diff_coef.h"
 #include "tic_model_dp.h"
 #include "tic_regs.h"
 
@@ -22,9 +24,11 @@ LoopCfg spec_loop_cfg(int data_w) {
   return c;
 }
 
+double blind_band(int num_ch) { return num_ch == 16 ? 0.00473 : 0.00466; }
+
 bool in_blind_band(double f, int num_ch) {
   const double step = num_ch == 4 ? 1.0 / 8 : 1.0 / num_ch;
-  return std::fabs(f - std::round(f / step) * step) < kBlindBand;
+  return std::fabs(f - std::round(f / step) * step) <= blind_band(num_ch);
 }
 
 double random_tone(Tb& tb) {
@@ -194,6 +198,72 @@ bool check_active(Tb& tb, EstEnv& env, const char* where) {
     }
   }
   return ok;
+}
+
+// The derivative of a channel is taken from its gain-corrected neighbours, so the set is solved
+// again with each pass's gains.
+CoefBank exact_correction(const AdcModel& adc, double f, int diff_taps) {
+  using cplx = std::complex<double>;
+  const int nc = adc.num_ch();
+  const double w = 2.0 * M_PI * f;
+  std::vector<cplx> resp(nc);
+  for (int c = 0; c < nc; ++c) {
+    const AdcChannel& ch = adc.channel(c);
+    resp[c] = (1.0 + ch.gain) * adc.front_end_response(c, f) * std::polar(1.0, w * ch.skew);
+  }
+
+  // each channel's output (1 + G) R - dt Q equals one common phasor
+  std::vector<double> gain(nc, 1.0);
+  std::vector<double> skew(nc, 0.0);
+  for (int pass = 0; pass < 6; ++pass) {
+    std::vector<double> a1(nc), a2(nc), b1(nc), b2(nc);
+    double sum[4] = {};
+    for (int c = 0; c < nc; ++c) {
+      cplx q = 0.0;
+      for (int k = 1; k <= (diff_taps - 1) / 2; ++k) {
+        const int up = (c + k) % nc;
+        const int down = ((c - k) % nc + nc) % nc;
+        const double h = std::ldexp(tic_diff_coef(diff_taps, k), -TIC_DIFF_H_FRAC);
+        q += h * (gain[up] * resp[up] * std::polar(1.0, w * k) -
+                  gain[down] * resp[down] * std::polar(1.0, -w * k));
+      }
+      const cplx r = resp[c];
+      const double det = q.real() * r.imag() - r.real() * q.imag();
+      a1[c] = -q.imag() / det;
+      a2[c] = q.real() / det;
+      b1[c] = -r.imag() / det;
+      b2[c] = r.real() / det;
+      sum[0] += a1[c];
+      sum[1] += a2[c];
+      sum[2] += b1[c];
+      sum[3] += b2[c];
+    }
+    // common phasor for a mean gain of one and a mean skew of zero
+    const double det = sum[0] * sum[3] - sum[1] * sum[2];
+    const double kr = nc * sum[3] / det;
+    const double ki = -nc * sum[2] / det;
+    for (int c = 0; c < nc; ++c) {
+      gain[c] = kr * a1[c] + ki * a2[c];
+      skew[c] = kr * b1[c] + ki * b2[c];
+    }
+  }
+
+  CoefBank bank;
+  for (int c = 0; c < nc; ++c) {
+    bank.off[c] = std::llround(adc.channel(c).offset_lsb * 64.0);
+    bank.gain[c] = std::llround(std::ldexp(gain[c] - 1.0, 18));
+    bank.skew[c] = std::llround(std::ldexp(skew[c], 16));
+  }
+  return bank;
+}
+
+void apply_foreground(Tb& tb, const CoefBank& bank) {
+  for (int c = 0; c < tb.num_ch(); ++c) {
+    est_write(tb, TIC_REG_FG_OFF(c), static_cast<uint32_t>(bank.off[c]) & TIC_OFF_FIELD_MASK);
+    est_write(tb, TIC_REG_FG_GAIN(c), static_cast<uint32_t>(bank.gain[c]) & TIC_GAIN_FIELD_MASK);
+    est_write(tb, TIC_REG_FG_SKEW(c), static_cast<uint32_t>(bank.skew[c]) & TIC_SKEW_FIELD_MASK);
+  }
+  est_write(tb, TIC_REG_APPLY, TIC_APPLY);
 }
 
 Moves moves(const CoefBank& a, const CoefBank& b, int num_ch) {

@@ -26,10 +26,10 @@ constexpr double kOffsetRange = 64.0;  // lsb
 constexpr double kGainRange = 0.03;
 constexpr double kSkewRange = 0.005;  // sample periods
 
-// blind band either side of a use case 4 tone, in fs
-constexpr double kBlindBand = 0.004;
+// edge d_M of the blind band either side of a use case 4 tone, in fs
+double blind_band(int num_ch);
 
-// within kBlindBand of a multiple of fs / NUM_CH or, at NUM_CH 4, of an odd multiple of fs / 8
+// up to blind_band() from a multiple of fs / NUM_CH or, at NUM_CH 4, of an odd multiple of fs / 8
 bool in_blind_band(double f, int num_ch);
 // tone frequency from 0.02 to 0.40 fs outside the blind bands, coherent in an FFT block
 double random_tone(Tb& tb);
@@ -83,6 +83,11 @@ SpurResult spur_now(Tb& tb, double f0, const std::string& name);
 
 // active bank against the model, with the EPOCH check
 bool check_active(Tb& tb, EstEnv& env, const char* where);
+
+// exact correction of every channel at f, with gain and skew of zero mean as the loops keep them
+CoefBank exact_correction(const AdcModel& adc, double f, int diff_taps);
+// FG_OFF, FG_GAIN and FG_SKEW of every channel from the bank, then APPLY
+void apply_foreground(Tb& tb, const CoefBank& bank);
 
 // use case 4 hold limits, 1% of the requirement's ranges in register units
 constexpr int64_t kHoldOff = 82;

@@ -1,6 +1,5 @@
 #include <algorithm>
 #include <cmath>
-#include <complex>
 #include <cstdio>
 #include <numeric>
 #include <string>
@@ -8,7 +7,6 @@
 
 #include "est_env.h"
 #include "est_usecase.h"
-#include "tic_diff_coef.h"
 #include "tic_regs.h"
 
 namespace tic {
@@ -81,76 +79,16 @@ struct EdgeTone {
   double freq() const { return centre + offset; }
 };
 
-// steady tones just inside the edge of a blind band, per NUM_CH
+// steady tones inside the edge of a blind band, per NUM_CH
 std::vector<EdgeTone> edge_tones(int num_ch) {
   if (num_ch == 4) return {{0.125, -0.00387}, {0.125, -0.00372}, {0.125, 0.00354}};
   if (num_ch == 8) return {{0.25, 0.246426 - 0.25}};
   return {{0.0625, 0.00383}};
 }
 
-// about two bins of the spur FFT past the blind band, on an odd bin
-constexpr double kOutsideDistance = kBlindBand + 2.0 / kFftSamples;
-
-double outside_tone(double centre, double side) {
-  return coherent(centre + std::copysign(kOutsideDistance, side), kFftSamples);
-}
-
-// exact correction of every channel at f, with gain and skew of zero mean as the loops keep
-// them. The derivative of a channel is taken from its gain-corrected neighbours, so the set is
-// solved again with each pass's gains.
-CoefBank exact_correction(const AdcModel& adc, double f, int diff_taps) {
-  using cplx = std::complex<double>;
-  const int nc = adc.num_ch();
-  const double w = 2.0 * M_PI * f;
-  std::vector<cplx> resp(nc);
-  for (int c = 0; c < nc; ++c) {
-    const AdcChannel& ch = adc.channel(c);
-    resp[c] = (1.0 + ch.gain) * adc.front_end_response(c, f) * std::polar(1.0, w * ch.skew);
-  }
-
-  // each channel's output (1 + G) R - dt Q equals one common phasor
-  std::vector<double> gain(nc, 1.0);
-  std::vector<double> skew(nc, 0.0);
-  for (int pass = 0; pass < 6; ++pass) {
-    std::vector<double> a1(nc), a2(nc), b1(nc), b2(nc);
-    double sum[4] = {};
-    for (int c = 0; c < nc; ++c) {
-      cplx q = 0.0;
-      for (int k = 1; k <= (diff_taps - 1) / 2; ++k) {
-        const int up = (c + k) % nc;
-        const int down = ((c - k) % nc + nc) % nc;
-        const double h = std::ldexp(tic_diff_coef(diff_taps, k), -TIC_DIFF_H_FRAC);
-        q += h * (gain[up] * resp[up] * std::polar(1.0, w * k) -
-                  gain[down] * resp[down] * std::polar(1.0, -w * k));
-      }
-      const cplx r = resp[c];
-      const double det = q.real() * r.imag() - r.real() * q.imag();
-      a1[c] = -q.imag() / det;
-      a2[c] = q.real() / det;
-      b1[c] = -r.imag() / det;
-      b2[c] = r.real() / det;
-      sum[0] += a1[c];
-      sum[1] += a2[c];
-      sum[2] += b1[c];
-      sum[3] += b2[c];
-    }
-    // common phasor for a mean gain of one and a mean skew of zero
-    const double det = sum[0] * sum[3] - sum[1] * sum[2];
-    const double kr = nc * sum[3] / det;
-    const double ki = -nc * sum[2] / det;
-    for (int c = 0; c < nc; ++c) {
-      gain[c] = kr * a1[c] + ki * a2[c];
-      skew[c] = kr * b1[c] + ki * b2[c];
-    }
-  }
-
-  CoefBank bank;
-  for (int c = 0; c < nc; ++c) {
-    bank.off[c] = std::llround(adc.channel(c).offset_lsb * 64.0);
-    bank.gain[c] = std::llround(std::ldexp(gain[c] - 1.0, 18));
-    bank.skew[c] = std::llround(std::ldexp(skew[c], 16));
-  }
-  return bank;
+// a tone the given distance beyond the edge of the blind band around an edge tone, on its side
+double beyond_edge(const EdgeTone& e, double distance, int num_ch) {
+  return e.centre + std::copysign(blind_band(num_ch) + distance, e.offset);
 }
 
 // offsets within 40 LSB, gains within 2% and skews within 0.4% of a sample period, the last
@@ -194,12 +132,7 @@ void hold_at_edge(Tb& tb, double f, const char* name) {
   AdcSource src(tb, adc);
 
   tb.reset(4);
-  for (int c = 0; c < nc; ++c) {
-    est_write(tb, TIC_REG_FG_OFF(c), static_cast<uint32_t>(exact.off[c]) & TIC_OFF_FIELD_MASK);
-    est_write(tb, TIC_REG_FG_GAIN(c), static_cast<uint32_t>(exact.gain[c]) & TIC_GAIN_FIELD_MASK);
-    est_write(tb, TIC_REG_FG_SKEW(c), static_cast<uint32_t>(exact.skew[c]) & TIC_SKEW_FIELD_MASK);
-  }
-  est_write(tb, TIC_REG_APPLY, TIC_APPLY);
+  apply_foreground(tb, exact);
   write_ctrl(tb, TIC_MODE_TRACKING, 7);
   const uint64_t start = tb.cycle();
 
@@ -283,54 +216,33 @@ void converge_at_edge(Tb& tb, double f0, const char* name) {
   TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", name, env.errors);
 }
 
-void edge_case(Tb& tb, double f) {
-  char name[32];
-  std::snprintf(name, sizeof name, "%.6f", f);
-  if (in_blind_band(f, tb.num_ch()))
-    hold_at_edge(tb, f, name);
-  else
-    converge_at_edge(tb, coherent(f, kFftSamples), name);
-}
-
 }  // namespace
 
-// The sub-block test gates a converged steady tone whole out to about this distance from
-// the multiple, and accepts it whole beyond.
-constexpr double kGatedDistance = 0.0036;
-
-// use case 4 at the edge of a blind band: a steady tone over the exact correction, or use
-// case 2 for a tone the band leaves out; the gated tones
-TIC_TEST(hold_band_edge, TIC_CFG_DEFAULT | TIC_CFG_SMALL) {
-  int cases = 0;
-  for (const EdgeTone& e : edge_tones(tb.num_ch())) {
-    if (std::fabs(e.offset) >= kGatedDistance) continue;
-    edge_case(tb, e.freq());
-    ++cases;
-  }
-  TIC_REQUIRE(cases > 0, "no gated edge tone at NUM_CH %d", tb.num_ch());
-}
-
-// the same on the tones inside the band that the sub-block test accepts whole, where the
-// estimator moves gain and skew beyond the limits (known issue)
-TIC_TEST(hold_band_edge_accepted, TIC_PERF) {
-  int cases = 0;
-  for (const EdgeTone& e : edge_tones(tb.num_ch())) {
-    if (std::fabs(e.offset) < kGatedDistance) continue;
-    edge_case(tb, e.freq());
-    ++cases;
-  }
-  TIC_REQUIRE(cases > 0, "no accepted edge tone at NUM_CH %d", tb.num_ch());
-}
-
-// use case 2 just outside the blind bands of the edge tones
-TIC_TEST(converge_band_edge, TIC_ALL) {
+// use case 4 at the edge of a blind band: steady tones over the exact correction, the edge tones
+// and one 0.0001 fs inside the edge
+TIC_TEST(hold_band_edge, TIC_CFG_DEFAULT | TIC_CFG_SMALL | TIC_CFG_LARGE) {
+  const int nc = tb.num_ch();
   std::vector<double> tones;
-  for (const EdgeTone& e : edge_tones(tb.num_ch())) {
-    const double f = outside_tone(e.centre, e.offset);
+  for (const EdgeTone& e : edge_tones(nc)) tones.push_back(e.freq());
+  tones.push_back(beyond_edge(edge_tones(nc).front(), -0.0001, nc));
+  for (double f : tones) {
+    TIC_REQUIRE(in_blind_band(f, nc), "tone %.6f lies outside the blind band", f);
+    char name[32];
+    std::snprintf(name, sizeof name, "%.6f", f);
+    hold_at_edge(tb, f, name);
+  }
+}
+
+// use case 2 from cold 0.0001 fs beyond the edge, beside each edge tone
+TIC_TEST(converge_band_edge, TIC_ALL) {
+  const int nc = tb.num_ch();
+  std::vector<double> tones;
+  for (const EdgeTone& e : edge_tones(nc)) {
+    const double f = coherent(beyond_edge(e, 0.0001, nc), kFftSamples);
     if (std::find(tones.begin(), tones.end(), f) == tones.end()) tones.push_back(f);
   }
   for (double f : tones) {
-    TIC_REQUIRE(!in_blind_band(f, tb.num_ch()), "tone %.6f lies inside a blind band", f);
+    TIC_REQUIRE(!in_blind_band(f, nc), "tone %.6f lies inside a blind band", f);
     char name[32];
     std::snprintf(name, sizeof name, "%.6f", f);
     converge_at_edge(tb, f, name);

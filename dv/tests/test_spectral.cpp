@@ -38,13 +38,15 @@ void write_est(Tb& tb, const EstSettings& s) {
                 TIC_EST_SCHED_N_COLD(s.n_cold) | TIC_EST_SCHED_CONV_EPOCHS(s.conv_epochs));
 }
 
-// reset, window length, estimator settings and tracking with every loop enabled
+// reset, window length, estimator settings, an applied foreground bank and tracking with every
+// loop enabled
 void est_cold_start(Tb& tb, unsigned win_log2, const EstSettings* s = nullptr,
-                    const LoopCfg* loop = nullptr) {
+                    const LoopCfg* loop = nullptr, const CoefBank* foreground = nullptr) {
   tb.reset(4);
   write_loop_cfg(tb, loop ? *loop : spec_loop_cfg(tb.data_w()));
   if (s) write_est(tb, *s);
   if (win_log2 != 12) est_write(tb, TIC_REG_WINDOW, win_log2);
+  if (foreground) apply_foreground(tb, *foreground);
   write_ctrl(tb, TIC_MODE_TRACKING, 7);
 }
 
@@ -88,16 +90,18 @@ uint64_t cold_budget(Tb& tb) {
   return kConvergeWords;
 }
 
-// worst spur of -1 dBFS probes at the given frequencies, with the loops frozen
-double probe_worst(Tb& tb, AdcModel& adc, const std::vector<double>& freqs, const std::string& name) {
+// worst spur of -1 dBFS probes at the given frequencies, with the loops frozen, each on an odd
+// bin of an FFT of the given words
+double probe_worst(Tb& tb, AdcModel& adc, const std::vector<double>& freqs, const std::string& name,
+                   uint64_t words = kFftWords) {
   double worst = -200.0;
   for (double p : freqs) {
-    const double f0 = coherent(std::min(0.40, std::max(0.02, p)), kFftSamples);
+    const double f0 = coherent(std::min(0.40, std::max(0.02, p)), words * kLanes);
     adc.clear_signal();
     adc.add_tone(f0, tone_amplitude(tb.data_w()), 0.2);
     adc.commit();
     tb.step(64);
-    const SpurResult s = spur_now(tb, f0, name);
+    const SpurResult s = measure_spur(tb, capture_output(tb, words), f0, name);
     TIC_CHECK(s.ok, "%s: probe %.4f gave no spur figure", name.c_str(), f0);
     std::printf("  probe %.6f: %s\n", f0, s.line.c_str());
     worst = std::max(worst, s.worst_dbfs);
@@ -107,32 +111,48 @@ double probe_worst(Tb& tb, AdcModel& adc, const std::vector<double>& freqs, cons
 
 const std::vector<double> kBandProbes = {0.031, 0.077, 0.113, 0.171, 0.219, 0.283, 0.331, 0.389};
 
-// cold start within 2^24 aggregate samples on the converter's signal, then the worst of
-// probes at the given frequencies, with the worst probe over the whole band beside it
+// start and probes of a use case 2 run
+struct Probing {
+  const CoefBank* foreground = nullptr;  // applied before tracking starts, else a cold start
+  uint64_t words = kFftWords;
+  bool band = true;  // the probes over the whole band as well
+};
+
+// use case 2 over 2^24 aggregate samples on the converter's signal, then the worst of probes at
+// the given frequencies, and the worst probe over the whole band when asked
 void converge_and_probe(Tb& tb, AdcModel& adc, const std::vector<double>& own_probes,
-                        const char* group, const std::string& input) {
+                        const char* group, const std::string& input, const Probing& probing = {}) {
   EstEnv env(tb);
   AdcSource src(tb, adc);
-  est_cold_start(tb, 12);
+  est_cold_start(tb, 12, nullptr, nullptr, probing.foreground);
   const uint64_t start = tb.cycle();
   run_words(tb, cold_budget(tb) - (tb.cycle() - start));
   check_active(tb, env, group);
-  TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", group, env.errors);
   write_ctrl(tb, TIC_MODE_FROZEN, 7);
-  const double own = probe_worst(tb, adc, own_probes, group);
-  const double band = probe_worst(tb, adc, kBandProbes, group);
-  figure("%s num_ch=%d data_w=%d taps=%d %s own_dbfs=%.2f band_dbfs=%.2f epochs=%u updates=%d",
+  const double own = probe_worst(tb, adc, own_probes, group, probing.words);
+  char band[32] = "";
+  if (probing.band)
+    std::snprintf(band, sizeof band, " band_dbfs=%.2f",
+                  probe_worst(tb, adc, kBandProbes, group, probing.words));
+  figure("%s num_ch=%d data_w=%d taps=%d %s own_dbfs=%.2f%s epochs=%u updates=%d beat_rows=%d",
          group, tb.num_ch(), tb.data_w(), tb.diff_taps(), input.c_str(), own, band,
-         env.spectral.epochs(), updates(env));
+         env.spectral.epochs(), updates(env), beat_rows(env));
   TIC_CHECK(own < kSpurTarget, "%s: %s worst probe %.2f dBFS, target %.1f", group, input.c_str(),
             own, kSpurTarget);
+  TIC_CHECK(env.errors == 0, "%s: %u observer checks failed", group, env.errors);
+}
+
+// the requirement's random mismatches and noise of 0.25 of full scale rms from lo to hi
+AdcModel noise_converter(Tb& tb, double lo, double hi) {
+  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed() ^ static_cast<uint64_t>(lo * 1e6 + hi * 1e3));
+  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
+  adc.add_noise_band(std::max(lo, 0.001), hi, 0.25, 200);
+  return adc;
 }
 
 // a noise case of use case 2, probed at the band's centre and edges
 void noise_case(Tb& tb, double lo, double hi, const char* group) {
-  AdcModel adc(tb.num_ch(), tb.data_w(), tb.seed() ^ static_cast<uint64_t>(lo * 1e6 + hi * 1e3));
-  adc.randomize(kOffsetRange, kGainRange, kSkewRange);
-  adc.add_noise_band(std::max(lo, 0.001), hi, 0.25, 200);
+  AdcModel adc = noise_converter(tb, lo, hi);
   char input[64];
   std::snprintf(input, sizeof input, "band=%.4f-%.4f", lo, hi);
   converge_and_probe(tb, adc, {lo, 0.5 * (lo + hi), hi}, group, input);
@@ -278,6 +298,63 @@ void odd_multiple_cases(Tb& tb, const std::vector<double>& tones, const char* gr
 
 TIC_TEST(est_odd_multiple_tones, TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
   odd_multiple_cases(tb, odd_multiple_tones(tb.num_ch()), "est_odd_multiple_tones");
+}
+
+// narrow noise near an odd multiple of fs / (2 NUM_CH)
+struct NoiseBand {
+  int width;  // fs / width wide
+  double centre;
+};
+
+std::vector<NoiseBand> odd_multiple_bands(int num_ch) {
+  if (num_ch == 8)
+    return {{256, 0.31218}, {512, 0.18750}, {512, 0.18875}, {1024, 0.06107},
+            {256, 0.31342}, {64, 0.31218},  {64, 0.18667},  {128, 0.18757}};
+  if (num_ch == 16) return {{256, 0.15593}, {512, 0.28125}, {1024, 0.21732}, {64, 0.28042}};
+  return {};
+}
+
+// use case 2 on each band, probed at its centre and edges on 16,384 output samples, from a cold
+// start or from the exact correction of the mismatches at the centre
+void odd_noise_cases(Tb& tb, const std::vector<NoiseBand>& bands, bool from_exact,
+                     const char* group) {
+  TIC_REQUIRE(!bands.empty(), "no noise band near an odd multiple of fs/%d", 2 * tb.num_ch());
+  tb.set_cycle_limit(bands.size() * (kConvergeWords + 100000));
+  for (const NoiseBand& b : bands) {
+    const double half = 0.5 / b.width;
+    AdcModel adc = noise_converter(tb, b.centre - half, b.centre + half);
+    const CoefBank exact = exact_correction(adc, b.centre, tb.diff_taps());
+    Probing probing;
+    probing.foreground = from_exact ? &exact : nullptr;
+    probing.words = 16384 / kLanes;
+    probing.band = false;
+    char input[64];
+    std::snprintf(input, sizeof input, "width=fs/%d centre=%.5f", b.width, b.centre);
+    converge_and_probe(tb, adc, {b.centre - half, b.centre, b.centre + half}, group, input,
+                       probing);
+  }
+}
+
+// use case 2 from cold on narrow noise near odd multiples (known issue on several bands)
+TIC_TEST(est_odd_multiple_noise, TIC_PERF | TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
+  odd_noise_cases(tb, odd_multiple_bands(tb.num_ch()), false, "est_odd_multiple_noise");
+}
+
+// a converged loop stays converged on narrow noise at an odd multiple, where the beat row must
+// not take the band for a tone
+TIC_TEST(est_noise_steady, TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
+  std::vector<NoiseBand> bands;
+  if (tb.num_ch() == 8) bands = {{256, 0.31218}, {512, 0.18750}};
+  if (tb.num_ch() == 16) bands = {{256, 0.15593}, {512, 0.28125}};
+  odd_noise_cases(tb, bands, true, "est_noise_steady");
+}
+
+// the same on bands fs/1024 wide (known issue)
+TIC_TEST(est_noise_steady_narrow, TIC_PERF | TIC_CFG_DEFAULT | TIC_CFG_LARGE) {
+  std::vector<NoiseBand> bands;
+  if (tb.num_ch() == 8) bands = {{1024, 0.06107}};
+  if (tb.num_ch() == 16) bands = {{1024, 0.21732}};
+  odd_noise_cases(tb, bands, true, "est_noise_steady_narrow");
 }
 
 // two tones whose difference, then whose sum, is fs/NUM_CH: the image of one falls on the
