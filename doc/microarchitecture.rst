@@ -440,31 +440,41 @@ registered at the end of its cycle.
    * - ``t + 1``
      - word sums per channel, magnitude sums per four lanes
    * - ``t + 2``
-     - ``S_c``, ``A_c`` and ``L`` accumulated, whole in ``t + 3``
+     - ``S_c``, ``A_c`` and ``L`` accumulated, with the step sums
+       ``S_c - S'_c``, ``A_c - A'_c`` and ``L + L'``, whole in ``t + 3``
    * - ``t + 3``
-     - first pass: ``S_c^2`` and ``A_c^2`` of the lower half of the channels,
-       ``L^2``, and a copy of the upper half's sums
+     - first pass: ``S_c^2``, ``A_c^2``, ``(S_c - S'_c)^2`` and
+       ``(A_c - A'_c)^2`` of the lower half of the channels, ``L^2`` and
+       ``(L + L')^2``, and a copy of the upper half's sums
    * - ``t + 4``
-     - second pass on the copy, sum of the first-pass squares, TONE_TH times
-       each 20-bit half of ``L^2``, the POW_MIN test
+     - second pass on the copy, sums of the first-pass squares, TONE_TH times
+       each half of ``L^2`` and of ``(L + L')^2``, the POW_MIN test
    * - ``t + 5``
-     - MS, AS and the bound
+     - MS, AS, DS, DA and the two bounds
    * - ``t + 6``
-     - tone tests and their holds, the verdict, the gate history and the
-       quiet flag
+     - tone and step tests and their holds, the verdict, the gate history and
+       the quiet flag
 
 The accumulators take the next sub-block's first word at the end of ``t + 3``,
-which is why the upper half is copied. The squares share ``NUM_CH`` squarers
-for signed sums of 18, 17 or 16 bits (``NUM_CH`` 4, 8 and 16), each used once
-per pass. A squarer forms every cross product of the magnitude's bits once,
-about half the partial products of a multiplier. ``L^2`` is formed on a 20 by
-20 bit multiplier, which in the next cycle takes TONE_TH times the low 20 bits
-of ``L^2`` while a 16 by 20 bit multiplier takes the high 20 bits. The bound is
+which is why the upper half is copied. In the same cycle the step sums start
+from the negated sums and from ``L`` of the sub-block that has just ended, so
+that at its end each holds the change from the sub-block before without a
+separate subtraction. The plain squares share ``NUM_CH`` squarers for signed
+sums of 18, 17 or 16 bits (``NUM_CH`` 4, 8 and 16), and the step squares
+another ``NUM_CH`` for 19, 18 or 17 bits, each used once per pass. A squarer
+forms every cross product of the magnitude's bits once, about half the partial
+products of a multiplier. ``L^2`` is formed on a 20 by 20 bit multiplier,
+which in the next cycle takes TONE_TH times the low 20 bits of ``L^2`` while a
+16 by 20 bit multiplier takes the high 20 bits. ``(L + L')^2`` is formed in
+the same way on a 21 by 21 and a 16 by 21 bit multiplier. The bound is
 ``floor(TONE_TH * L^2 / 2^(15 + log2(NUM_CH)))`` and a tone test trips when MS
-(or AS) exceeds it, which is exact because MS and AS are integers. TONE_TH,
-POW_MIN and the block's last-sub-block flag are captured with the last word
-slot and held until the next sub-block ends, so a sub-block must always be 8
-word slots long.
+(or AS) exceeds it, which is exact because MS and AS are integers. The step
+bound is ``floor(TONE_TH * (L + L')^2 / 2^(16 + log2(NUM_CH)))``, compared with
+DS (or DA) in the same way. A flag records whether every word slot of the
+sub-block was valid, and the flag of the sub-block before is kept only when
+that sub-block was also loud. TONE_TH, POW_MIN and the block's last-sub-block
+flag are captured with the last word slot and held until the next sub-block
+ends, so a sub-block must always be 8 word slots long.
 
 Block test
 ~~~~~~~~~~

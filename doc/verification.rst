@@ -53,8 +53,9 @@ instead, and ``release_apb_errors`` checks that an error read returns zero.
 The loop engine, the differentiator, the pipeline head and the sub-block tone
 test also have unit testbenches (``dv/unit/loop``, ``dv/unit/diff``,
 ``dv/unit/coef`` and ``dv/unit/qual_sub``) that drive the unit's ports
-directly. The sub-block testbench also compares the unit's channel and
-alternating sums with the specification's, read from its accumulators.
+directly. The sub-block testbench also compares the unit's channel,
+alternating and step sums with the specification's, read from its
+accumulators.
 
 The spectral path has a bit-exact model of its own
 (``dv/model/tic_model_spectral.cpp``: the transform, the cross-spectral sums,

@@ -47,6 +47,21 @@ module tic_qual_sub
   localparam int HELD_W = MS_W + 1;
   localparam int CMP_W = ((HELD_W > BOUND_Q_W) ? HELD_W : BOUND_Q_W) + 1;
 
+  // change of the sums from the sub-block before, and L + L'
+  localparam int STEP_W = SUM_W + 1;
+  localparam int MAG_W = STEP_W - 1;
+  localparam int STEP_SQ_W = 2 * STEP_W;
+  localparam int STEP_PART_W = STEP_SQ_W + CH_W - 1;
+  localparam int DS_W = STEP_SQ_W + CH_W;
+  localparam int PAIR_W = L_W + 1;
+  localparam int PAIR_SQ_W = 2 * PAIR_W;
+  localparam int STEP_TH_PROD_W = TH_W + PAIR_W;
+  localparam int STEP_BOUND_W = TH_W + PAIR_SQ_W;
+  localparam int STEP_SHIFT = CH_W + 16;
+  localparam int STEP_BOUND_Q_W = STEP_BOUND_W - STEP_SHIFT;
+  localparam int STEP_HELD_W = DS_W + 1;
+  localparam int STEP_CMP_W = ((STEP_HELD_W > STEP_BOUND_Q_W) ? STEP_HELD_W : STEP_BOUND_Q_W) + 1;
+
   // sub-blocks after a met condition in which a test may still be held
   localparam int HOLD_SUBS = 32;
   localparam int HOLD_W = $clog2(HOLD_SUBS + 1);
@@ -67,25 +82,35 @@ module tic_qual_sub
 
   // squarer that forms each cross product once, which a multiplier of x by itself does not
   // m is |x| less one for a negative x, and (m + 1)^2 = m^2 + 2m + 1
-  function automatic logic [SQ_W-1:0] square(input logic signed [SUM_W-1:0] x);
-    logic             negative;
-    logic [SUM_W-2:0] m;
-    logic [ SQ_W-1:0] sq;
-    negative = x[SUM_W-1];
-    m        = x[SUM_W-2:0] ^ {(SUM_W - 1) {negative}};
-    sq       = SQ_W'({m, 1'b1}) & {SQ_W{negative}};
+  function automatic logic [STEP_SQ_W-1:0] square(input logic negative, input logic [MAG_W-1:0] m);
+    logic [STEP_SQ_W-1:0] sq;
+    sq = STEP_SQ_W'({m, 1'b1}) & {STEP_SQ_W{negative}};
 
     // row i holds m_i at 2i and m_i m_j at i + j + 1 for every j > i
-    for (int i = 0; i < SUM_W - 1; i++) begin
-      logic [SQ_W-1:0] row;
-      row = ((SQ_W'(m) >> (i + 1)) << (2 * i + 2)) | (SQ_W'(1) << (2 * i));
-      sq  = sq + (row & {SQ_W{m[i]}});
+    for (int i = 0; i < MAG_W; i++) begin
+      logic [STEP_SQ_W-1:0] row;
+      row = ((STEP_SQ_W'(m) >> (i + 1)) << (2 * i + 2)) | (STEP_SQ_W'(1) << (2 * i));
+      sq  = sq + (row & {STEP_SQ_W{m[i]}});
     end
     return sq;
   endfunction
 
+  // a sum is one bit narrower than a change, so the top bit of its m is a constant zero
+  function automatic logic [SQ_W-1:0] square_sum(input logic signed [SUM_W-1:0] x);
+    logic negative;
+    negative = x[SUM_W-1];
+    return SQ_W'(square(negative, MAG_W'(x[SUM_W-2:0] ^ {(SUM_W - 1) {negative}})));
+  endfunction
+
+  function automatic logic [STEP_SQ_W-1:0] square_step(input logic signed [STEP_W-1:0] x);
+    logic negative;
+    negative = x[STEP_W-1];
+    return square(negative, x[STEP_W-2:0] ^ {(STEP_W - 1) {negative}});
+  endfunction
+
   // round, invalid words add nothing
   s_t   s_r          [LANES];
+  logic valid_s_r;
   logic first_s_r;
   logic last_s_r;
   logic odd_word_s_r;
@@ -110,6 +135,7 @@ module tic_qual_sub
   logic signed [WORD_ALT_W-1:0] word_a_r     [NUM_CH];
   logic        [   GROUP_W-1:0] group_r      [GROUPS];
   logic        [     NEG_W-1:0] negative_r;
+  logic                         valid_w_r;
   logic                         first_w_r;
   logic                         last_w_r;
 
@@ -153,15 +179,21 @@ module tic_qual_sub
   end
 
   // accumulate, the sums are whole in the cycle after the last word
-  logic signed [SUM_W-1:0] acc_s_r       [NUM_CH];
-  logic signed [SUM_W-1:0] acc_a_r       [NUM_CH];
-  logic        [  L_W-1:0] acc_l_r;
-  logic                    done_r;
-  logic                    second_r;
-  logic                    part_valid_r;
-  logic                    total_valid_r;
+  // the step sums start from the negated sums of the sub-block before, which are whole in the
+  // cycle that the first word is added, and L + L' likewise from L'
+  logic signed [ SUM_W-1:0] acc_s_r       [NUM_CH];
+  logic signed [ SUM_W-1:0] acc_a_r       [NUM_CH];
+  logic        [   L_W-1:0] acc_l_r;
+  logic signed [STEP_W-1:0] acc_step_s_r  [NUM_CH];
+  logic signed [STEP_W-1:0] acc_step_a_r  [NUM_CH];
+  logic        [PAIR_W-1:0] acc_pair_r;
+  logic                     whole_acc_r;
+  logic                     done_r;
+  logic                     second_r;
+  logic                     part_valid_r;
+  logic                     total_valid_r;
 
-  logic        [  L_W-1:0] group_sum;
+  logic        [   L_W-1:0] group_sum;
 
   always_comb begin
     group_sum = L_W'(negative_r);
@@ -175,16 +207,36 @@ module tic_qual_sub
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CH; c++) begin
-        acc_s_r[c] <= '0;
-        acc_a_r[c] <= '0;
+        acc_s_r[c]      <= '0;
+        acc_a_r[c]      <= '0;
+        acc_step_s_r[c] <= '0;
+        acc_step_a_r[c] <= '0;
       end
-      acc_l_r <= '0;
+      acc_l_r    <= '0;
+      acc_pair_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         acc_s_r[c] <= (first_w_r ? '0 : acc_s_r[c]) + SUM_W'(word_s_r[c]);
         acc_a_r[c] <= (first_w_r ? '0 : acc_a_r[c]) + SUM_W'(word_a_r[c]);
+        if (first_w_r) begin
+          acc_step_s_r[c] <= STEP_W'(word_s_r[c]) - STEP_W'(acc_s_r[c]);
+          acc_step_a_r[c] <= STEP_W'(word_a_r[c]) - STEP_W'(acc_a_r[c]);
+        end else begin
+          acc_step_s_r[c] <= acc_step_s_r[c] + STEP_W'(word_s_r[c]);
+          acc_step_a_r[c] <= acc_step_a_r[c] + STEP_W'(word_a_r[c]);
+        end
       end
-      acc_l_r <= (first_w_r ? '0 : acc_l_r) + group_sum;
+      acc_l_r    <= (first_w_r ? '0 : acc_l_r) + group_sum;
+      acc_pair_r <= (first_w_r ? PAIR_W'(acc_l_r) : acc_pair_r) + PAIR_W'(group_sum);
+    end
+  end
+
+  // every word slot of the sub-block valid
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      whole_acc_r <= 1'b0;
+    end else begin
+      whole_acc_r <= (first_w_r || whole_acc_r) && valid_w_r;
     end
   end
 
@@ -192,6 +244,7 @@ module tic_qual_sub
   logic [ TH_W-1:0] th_r;
   logic [POW_W-1:0] pow_r;
   logic             blk_last_r;
+  logic             whole_r;
 
   always_ff @(posedge i_clk) begin
     if (i_sub_last) begin
@@ -203,60 +256,92 @@ module tic_qual_sub
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       blk_last_r <= 1'b0;
-    end else if (i_sub_last) begin
-      blk_last_r <= i_blk_last;
+      whole_r    <= 1'b0;
+    end else begin
+      if (i_sub_last) begin
+        blk_last_r <= i_blk_last;
+      end
+      if (done_r) begin
+        whole_r <= whole_acc_r;
+      end
     end
   end
 
   // squares in two passes, the lower half of the channels first
   // the upper half is held for one cycle, because the accumulators restart under it
-  logic signed [SUM_W-1:0] hold_s_r[HALF];
-  logic signed [SUM_W-1:0] hold_a_r[HALF];
-  logic        [ SQ_W-1:0] sq_s_r  [HALF];
-  logic        [ SQ_W-1:0] sq_a_r  [HALF];
+  logic signed [    SUM_W-1:0] hold_s_r     [HALF];
+  logic signed [    SUM_W-1:0] hold_a_r     [HALF];
+  logic signed [   STEP_W-1:0] hold_step_s_r[HALF];
+  logic signed [   STEP_W-1:0] hold_step_a_r[HALF];
+  logic        [     SQ_W-1:0] sq_s_r       [HALF];
+  logic        [     SQ_W-1:0] sq_a_r       [HALF];
+  logic        [STEP_SQ_W-1:0] sq_step_s_r  [HALF];
+  logic        [STEP_SQ_W-1:0] sq_step_a_r  [HALF];
 
-  logic signed [SUM_W-1:0] pass_s  [HALF];
-  logic signed [SUM_W-1:0] pass_a  [HALF];
+  logic signed [    SUM_W-1:0] pass_s       [HALF];
+  logic signed [    SUM_W-1:0] pass_a       [HALF];
+  logic signed [   STEP_W-1:0] pass_step_s  [HALF];
+  logic signed [   STEP_W-1:0] pass_step_a  [HALF];
 
   always_comb begin
     for (int i = 0; i < HALF; i++) begin
-      pass_s[i] = done_r ? acc_s_r[i] : hold_s_r[i];
-      pass_a[i] = done_r ? acc_a_r[i] : hold_a_r[i];
+      pass_s[i]      = done_r ? acc_s_r[i] : hold_s_r[i];
+      pass_a[i]      = done_r ? acc_a_r[i] : hold_a_r[i];
+      pass_step_s[i] = done_r ? acc_step_s_r[i] : hold_step_s_r[i];
+      pass_step_a[i] = done_r ? acc_step_a_r[i] : hold_step_a_r[i];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < HALF; i++) begin
-      sq_s_r[i]   <= square(pass_s[i]);
-      sq_a_r[i]   <= square(pass_a[i]);
-      hold_s_r[i] <= acc_s_r[HALF+i];
-      hold_a_r[i] <= acc_a_r[HALF+i];
+      sq_s_r[i]        <= square_sum(pass_s[i]);
+      sq_a_r[i]        <= square_sum(pass_a[i]);
+      sq_step_s_r[i]   <= square_step(pass_step_s[i]);
+      sq_step_a_r[i]   <= square_step(pass_step_a[i]);
+      hold_s_r[i]      <= acc_s_r[HALF+i];
+      hold_a_r[i]      <= acc_a_r[HALF+i];
+      hold_step_s_r[i] <= acc_step_s_r[HALF+i];
+      hold_step_a_r[i] <= acc_step_a_r[HALF+i];
     end
   end
 
   // sums of squares, the first pass in the cycle after it
-  logic [PART_W-1:0] part_s_r;
-  logic [PART_W-1:0] part_a_r;
-  logic [  MS_W-1:0] ms_r;
-  logic [  MS_W-1:0] as_r;
+  logic [     PART_W-1:0] part_s_r;
+  logic [     PART_W-1:0] part_a_r;
+  logic [STEP_PART_W-1:0] part_step_s_r;
+  logic [STEP_PART_W-1:0] part_step_a_r;
+  logic [       MS_W-1:0] ms_r;
+  logic [       MS_W-1:0] as_r;
+  logic [       DS_W-1:0] ds_r;
+  logic [       DS_W-1:0] da_r;
 
-  logic [PART_W-1:0] part_s_nxt;
-  logic [PART_W-1:0] part_a_nxt;
+  logic [     PART_W-1:0] part_s_nxt;
+  logic [     PART_W-1:0] part_a_nxt;
+  logic [STEP_PART_W-1:0] part_step_s_nxt;
+  logic [STEP_PART_W-1:0] part_step_a_nxt;
 
   always_comb begin
-    part_s_nxt = '0;
-    part_a_nxt = '0;
+    part_s_nxt      = '0;
+    part_a_nxt      = '0;
+    part_step_s_nxt = '0;
+    part_step_a_nxt = '0;
     for (int i = 0; i < HALF; i++) begin
-      part_s_nxt = part_s_nxt + PART_W'(sq_s_r[i]);
-      part_a_nxt = part_a_nxt + PART_W'(sq_a_r[i]);
+      part_s_nxt      = part_s_nxt + PART_W'(sq_s_r[i]);
+      part_a_nxt      = part_a_nxt + PART_W'(sq_a_r[i]);
+      part_step_s_nxt = part_step_s_nxt + STEP_PART_W'(sq_step_s_r[i]);
+      part_step_a_nxt = part_step_a_nxt + STEP_PART_W'(sq_step_a_r[i]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    part_s_r <= part_s_nxt;
-    part_a_r <= part_a_nxt;
-    ms_r     <= MS_W'(part_s_r) + MS_W'(part_s_nxt);
-    as_r     <= MS_W'(part_a_r) + MS_W'(part_a_nxt);
+    part_s_r      <= part_s_nxt;
+    part_a_r      <= part_a_nxt;
+    part_step_s_r <= part_step_s_nxt;
+    part_step_a_r <= part_step_a_nxt;
+    ms_r          <= MS_W'(part_s_r) + MS_W'(part_s_nxt);
+    as_r          <= MS_W'(part_a_r) + MS_W'(part_a_nxt);
+    ds_r          <= DS_W'(part_step_s_r) + DS_W'(part_step_s_nxt);
+    da_r          <= DS_W'(part_step_a_r) + DS_W'(part_step_a_nxt);
   end
 
   // L^2 first, then TONE_TH times each half of it, the low half on the same multiplier
@@ -279,11 +364,30 @@ module tic_qual_sub
     loud_r <= loud_part_r;
   end
 
+  // (L + L')^2 and its bound in the same way, on a multiplier of its own
+  logic [        PAIR_W-1:0] pair_a;
+  logic [        PAIR_W-1:0] pair_b;
+  logic [     PAIR_SQ_W-1:0] pair_r;
+  logic [STEP_TH_PROD_W-1:0] step_th_high_r;
+  logic [STEP_BOUND_Q_W-1:0] step_bound_r;
+
+  assign pair_a = done_r ? acc_pair_r : PAIR_W'(th_r);
+  assign pair_b = done_r ? acc_pair_r : pair_r[PAIR_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    pair_r <= PAIR_SQ_W'(pair_a) * PAIR_SQ_W'(pair_b);
+    step_th_high_r <= STEP_TH_PROD_W'(th_r) * STEP_TH_PROD_W'(pair_r[PAIR_SQ_W-1:PAIR_W]);
+    step_bound_r <= STEP_BOUND_Q_W'(
+        ((STEP_BOUND_W'(step_th_high_r) << PAIR_W) + STEP_BOUND_W'(pair_r)) >> STEP_SHIFT);
+  end
+
   // control beside the sums
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      valid_s_r     <= 1'b0;
       first_s_r     <= 1'b0;
       last_s_r      <= 1'b0;
+      valid_w_r     <= 1'b0;
       first_w_r     <= 1'b0;
       last_w_r      <= 1'b0;
       done_r        <= 1'b0;
@@ -291,8 +395,10 @@ module tic_qual_sub
       part_valid_r  <= 1'b0;
       total_valid_r <= 1'b0;
     end else begin
+      valid_s_r     <= i_valid;
       first_s_r     <= i_sub_first;
       last_s_r      <= i_sub_last;
+      valid_w_r     <= valid_s_r;
       first_w_r     <= first_s_r;
       last_w_r      <= last_s_r;
       done_r        <= last_w_r;
@@ -305,34 +411,46 @@ module tic_qual_sub
   // verdict and the gate of the last three sub-blocks
   // NUM_CH * MS * 2^15 > TONE_TH * L^2 is tested as MS > floor(TONE_TH * L^2 / 2^(CH_W + 15)),
   // which is exact for an integer MS, and the held test likewise on MS + MS/8 + MS/16
-  logic [  BR_W-1:0] reasons;
-  logic [  BR_W-1:0] met;
-  logic [  BR_W-1:0] held;
-  logic [HELD_W-1:0] ms_held;
-  logic [HELD_W-1:0] as_held;
-  logic [       2:0] trip_hist_r;
-  logic [       1:0] quiet_hist_r;
-  logic [  BR_W-1:0] sub_or_r;
-  logic              dc_prev_r;
-  logic              alt_prev_r;
-  logic [HOLD_W-1:0] dc_left_r;
-  logic [HOLD_W-1:0] alt_left_r;
-  logic              dc_may_hold;
-  logic              alt_may_hold;
+  // the step tests are taken the same way on DS and DA against (L + L')^2 and 2^(CH_W + 16)
+  logic [       BR_W-1:0] reasons;
+  logic [       BR_W-1:0] met;
+  logic [       BR_W-1:0] held;
+  logic [     HELD_W-1:0] ms_held;
+  logic [     HELD_W-1:0] as_held;
+  logic [STEP_HELD_W-1:0] ds_held;
+  logic [STEP_HELD_W-1:0] da_held;
+  logic                   step;
+  logic                   prev_full_r;
+  logic [            2:0] trip_hist_r;
+  logic [            1:0] quiet_hist_r;
+  logic [       BR_W-1:0] sub_or_r;
+  logic                   dc_prev_r;
+  logic                   alt_prev_r;
+  logic [     HOLD_W-1:0] dc_left_r;
+  logic [     HOLD_W-1:0] alt_left_r;
+  logic                   dc_may_hold;
+  logic                   alt_may_hold;
 
   assign ms_held      = HELD_W'(ms_r) + HELD_W'(ms_r >> 3) + HELD_W'(ms_r >> 4);
   assign as_held      = HELD_W'(as_r) + HELD_W'(as_r >> 3) + HELD_W'(as_r >> 4);
+  assign ds_held      = STEP_HELD_W'(ds_r) + STEP_HELD_W'(ds_r >> 3) + STEP_HELD_W'(ds_r >> 4);
+  assign da_held      = STEP_HELD_W'(da_r) + STEP_HELD_W'(da_r >> 3) + STEP_HELD_W'(da_r >> 4);
+  assign step         = whole_r && prev_full_r;
   assign dc_may_hold  = loud_r && dc_prev_r && dc_left_r != '0;
   assign alt_may_hold = ALT_TEST && loud_r && alt_prev_r && alt_left_r != '0;
 
   always_comb begin
-    met               = '0;
-    met[BR_TONE_DC]   = loud_r && CMP_W'(ms_r) > CMP_W'(bound_r);
-    met[BR_TONE_ALT]  = ALT_TEST && loud_r && CMP_W'(as_r) > CMP_W'(bound_r);
-    held              = '0;
-    held[BR_TONE_DC]  = dc_may_hold && CMP_W'(ms_held) > CMP_W'(bound_r);
-    held[BR_TONE_ALT] = alt_may_hold && CMP_W'(as_held) > CMP_W'(bound_r);
-    reasons           = met | held;
+    met = '0;
+    met[BR_TONE_DC] = loud_r && (CMP_W'(ms_r) > CMP_W'(bound_r)
+        || step && STEP_CMP_W'(ds_r) > STEP_CMP_W'(step_bound_r));
+    met[BR_TONE_ALT] = ALT_TEST && loud_r && (CMP_W'(as_r) > CMP_W'(bound_r)
+        || step && STEP_CMP_W'(da_r) > STEP_CMP_W'(step_bound_r));
+    held = '0;
+    held[BR_TONE_DC] = dc_may_hold && (CMP_W'(ms_held) > CMP_W'(bound_r)
+        || step && STEP_CMP_W'(ds_held) > STEP_CMP_W'(step_bound_r));
+    held[BR_TONE_ALT] = alt_may_hold && (CMP_W'(as_held) > CMP_W'(bound_r)
+        || step && STEP_CMP_W'(da_held) > STEP_CMP_W'(step_bound_r));
+    reasons = met | held;
   end
 
   // hold state, per test
@@ -356,6 +474,15 @@ module tic_qual_sub
       end else if (alt_left_r != '0) begin
         alt_left_r <= alt_left_r - 1'b1;
       end
+    end
+  end
+
+  // a step test needs this sub-block and the one before whole and loud
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_full_r <= 1'b0;
+    end else if (total_valid_r) begin
+      prev_full_r <= whole_r && loud_r;
     end
   end
 
@@ -389,6 +516,10 @@ module tic_qual_sub
 `ifndef SYNTHESIS
   localparam int RANGE_W = MS_W + CH_W + 1;
   localparam logic [RANGE_W-1:0] SCALED_MAX = RANGE_W'(1) << (2 * (L_W - 1));
+  localparam int STEP_RANGE_W = DS_W + CH_W + 1;
+  localparam logic [STEP_RANGE_W-1:0] STEP_SCALED_MAX = STEP_RANGE_W'(1) << (2 * (PAIR_W - 1));
+  localparam int SLOTS = 1 << SUB_WORDS_LOG2;
+  localparam int SLOT_W = SUB_WORDS_LOG2 + 1;
 
   // one verdict per sub-block, seven cycles after its last word
   a_verdict_per_sub_block :
@@ -402,25 +533,37 @@ module tic_qual_sub
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sub_last |=> !i_sub_last [* 7]);
 
   // shared squarers and multipliers against a plain square per sum, taken when the sums are whole
-  logic [MS_W-1:0]           ms_check;
-  logic [MS_W-1:0]           as_check;
-  logic [     2:0][MS_W-1:0] ms_check_r;
-  logic [     2:0][MS_W-1:0] as_check_r;
-  logic [     2:0][ L_W-1:0] l_check_r;
+  logic [MS_W-1:0]             ms_check;
+  logic [MS_W-1:0]             as_check;
+  logic [DS_W-1:0]             ds_check;
+  logic [DS_W-1:0]             da_check;
+  logic [     2:0][  MS_W-1:0] ms_check_r;
+  logic [     2:0][  MS_W-1:0] as_check_r;
+  logic [     2:0][  DS_W-1:0] ds_check_r;
+  logic [     2:0][  DS_W-1:0] da_check_r;
+  logic [     2:0][   L_W-1:0] l_check_r;
+  logic [     2:0][PAIR_W-1:0] pair_check_r;
 
   always_comb begin
     ms_check = '0;
     as_check = '0;
+    ds_check = '0;
+    da_check = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       ms_check = ms_check + MS_W'(acc_s_r[c] * acc_s_r[c]);
       as_check = as_check + MS_W'(acc_a_r[c] * acc_a_r[c]);
+      ds_check = ds_check + DS_W'(acc_step_s_r[c] * acc_step_s_r[c]);
+      da_check = da_check + DS_W'(acc_step_a_r[c] * acc_step_a_r[c]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ms_check_r <= {ms_check_r[1:0], ms_check};
-    as_check_r <= {as_check_r[1:0], as_check};
-    l_check_r  <= {l_check_r[1:0], acc_l_r};
+    ms_check_r   <= {ms_check_r[1:0], ms_check};
+    as_check_r   <= {as_check_r[1:0], as_check};
+    ds_check_r   <= {ds_check_r[1:0], ds_check};
+    da_check_r   <= {da_check_r[1:0], da_check};
+    l_check_r    <= {l_check_r[1:0], acc_l_r};
+    pair_check_r <= {pair_check_r[1:0], acc_pair_r};
   end
 
   a_shared_squares :
@@ -432,11 +575,82 @@ module tic_qual_sub
     total_valid_r |-> 64'(bound_r)
                    == (64'(th_r) * 64'(l_check_r[2]) * 64'(l_check_r[2])) >> BOUND_SHIFT);
 
+  a_step_squares :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    total_valid_r |-> ds_r == ds_check_r[2] && da_r == da_check_r[2]);
+
+  a_step_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    total_valid_r |-> 64'(step_bound_r)
+                   == (64'(th_r) * 64'(pair_check_r[2]) * 64'(pair_check_r[2])) >> STEP_SHIFT);
+
   // products and totals are never cut
   a_totals_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     total_valid_r |-> (RANGE_W'(ms_r) << CH_W) <= SCALED_MAX
                    && (RANGE_W'(as_r) << CH_W) <= SCALED_MAX);
+
+  a_step_totals_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    total_valid_r |-> (STEP_RANGE_W'(ds_r) << CH_W) <= STEP_SCALED_MAX
+                   && (STEP_RANGE_W'(da_r) << CH_W) <= STEP_SCALED_MAX);
+
+  // the step sums against the sums of the sub-block before, kept whole here
+  logic signed [SUM_W-1:0] before_s_r    [NUM_CH];
+  logic signed [SUM_W-1:0] before_a_r    [NUM_CH];
+  logic        [  L_W-1:0] before_l_r;
+  logic                    before_seen_r;
+  logic                    step_sums_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      before_seen_r <= 1'b0;
+    end else if (done_r) begin
+      before_s_r    <= acc_s_r;
+      before_a_r    <= acc_a_r;
+      before_l_r    <= acc_l_r;
+      before_seen_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    step_sums_ok = acc_pair_r == PAIR_W'(acc_l_r) + PAIR_W'(before_l_r);
+    for (int c = 0; c < NUM_CH; c++) begin
+      step_sums_ok &= acc_step_s_r[c] == STEP_W'(acc_s_r[c]) - STEP_W'(before_s_r[c]);
+      step_sums_ok &= acc_step_a_r[c] == STEP_W'(acc_a_r[c]) - STEP_W'(before_a_r[c]);
+    end
+  end
+
+  a_step_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_r && before_seen_r |-> step_sums_ok);
+
+  // valid word slots counted per sub-block, against the flags that enable the step tests
+  logic [SLOT_W-1:0] slots_r;
+  logic [SLOT_W-1:0] slots_now;
+  logic [SLOT_W-1:0] slots_this_r;
+  logic [SLOT_W-1:0] slots_before_r;
+
+  assign slots_now = (i_sub_first ? '0 : slots_r) + SLOT_W'(i_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slots_r        <= '0;
+      slots_this_r   <= '0;
+      slots_before_r <= '0;
+    end else begin
+      slots_r <= slots_now;
+      if (i_sub_last) begin
+        slots_this_r   <= slots_now;
+        slots_before_r <= slots_this_r;
+      end
+    end
+  end
+
+  a_step_applies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    total_valid_r |-> step == (slots_this_r == SLOT_W'(SLOTS) && slots_before_r == SLOT_W'(SLOTS)
+                            && !quiet_hist_r[0]));
 `endif
 
 endmodule

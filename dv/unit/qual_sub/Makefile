@@ -2,7 +2,7 @@ UNIT := qual_sub
 
 # NUM_CH of the three builds
 SETS := 8 4 16
-CASES_PER_SET := 10
+CASES_PER_SET := 16
 
 RTL := rtl/tic_pkg.sv rtl/tic_qual_sub.sv
 

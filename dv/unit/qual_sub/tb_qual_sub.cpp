@@ -41,6 +41,9 @@ constexpr uint32_t kPowMinMax = (1u << 24) - 1;
 // sub-blocks after a met condition in which a test may be held
 constexpr int kHoldSubs = 32;
 
+// d_M, the distance from its multiple up to which a steady tone is gated whole
+constexpr double kBandEdge = NUM_CH == 16 ? 0.00473 : 0.00466;
+
 // verdict after the last word of a sub-block, gate after the word
 constexpr int kVerdictLag = 7;
 constexpr int kGateLag = 22;
@@ -63,9 +66,15 @@ struct SubResult {
   int64_t s[NUM_CH] = {};
   int64_t a[NUM_CH] = {};
   int64_t l = 0;
+  int64_t step_s[NUM_CH] = {};
+  int64_t step_a[NUM_CH] = {};
+  int64_t pair_l = 0;
+  bool has_before = false;
   bool trip = false;
   bool quiet = false;
   bool held = false;
+  bool step = false;
+  bool step_met = false;
   int reasons = 0;
 };
 
@@ -75,6 +84,16 @@ struct Hold {
   bool prev_alt = false;
   int left_dc = 0;
   int left_alt = 0;
+};
+
+// sums of the sub-block before, for the step tests
+struct Before {
+  int64_t s[NUM_CH] = {};
+  int64_t a[NUM_CH] = {};
+  int64_t l = 0;
+  bool seen = false;
+  bool whole = false;
+  bool loud = false;
 };
 
 struct Coverage {
@@ -104,22 +123,41 @@ struct Coverage {
   long hold_age_end = 0;
   long hold_ratio_end = 0;
   long quiet_end = 0;
+  long step_dc = 0;
+  long step_alt = 0;
+  long step_held = 0;
+  long step_dc_equal = 0;
+  long step_alt_equal = 0;
+  long step_held_equal = 0;
+  long step_off_invalid = 0;
+  long step_off_invalid_before = 0;
+  long step_off_quiet_before = 0;
+  long step_sum_checks = 0;
 };
 
-// sub-block test in exact integers, with the hold of the sub-blocks before it
-SubResult judge(const int64_t s[NUM_CH], const int64_t a[NUM_CH], int64_t l, uint64_t tone_th,
-                uint64_t pow_min, Hold* hold, Coverage* cov) {
+// sub-block test in exact integers, with the hold of the sub-blocks before it and the step
+// tests against the sums of the sub-block before
+SubResult judge(const int64_t s[NUM_CH], const int64_t a[NUM_CH], int64_t l, int slots,
+                uint64_t tone_th, uint64_t pow_min, Hold* hold, Before* before, Coverage* cov) {
   using u128 = unsigned __int128;
   SubResult r;
   u128 ms = 0;
   u128 as = 0;
+  u128 ds = 0;
+  u128 da = 0;
   for (int c = 0; c < NUM_CH; ++c) {
     r.s[c] = s[c];
     r.a[c] = a[c];
+    r.step_s[c] = s[c] - before->s[c];
+    r.step_a[c] = a[c] - before->a[c];
     ms += static_cast<u128>(s[c] * s[c]);
     as += static_cast<u128>(a[c] * a[c]);
+    ds += static_cast<u128>(r.step_s[c] * r.step_s[c]);
+    da += static_cast<u128>(r.step_a[c] * r.step_a[c]);
   }
   r.l = l;
+  r.pair_l = l + before->l;
+  r.has_before = before->seen;
   const u128 lsq = static_cast<u128>(l) * static_cast<u128>(l);
   const u128 floor = static_cast<u128>(pow_min) << 14;
   const u128 bound = static_cast<u128>(tone_th) * lsq;
@@ -128,17 +166,35 @@ SubResult judge(const int64_t s[NUM_CH], const int64_t a[NUM_CH], int64_t l, uin
   const u128 dc_held_lhs = (static_cast<u128>(NUM_CH) * (ms + ms / 8 + ms / 16)) << 15;
   const u128 alt_held_lhs = (static_cast<u128>(NUM_CH) * (as + as / 8 + as / 16)) << 15;
   const bool loud = lsq >= floor;
-  const bool dc_met = loud && dc_lhs > bound;
-  const bool alt_met = kAltTest && loud && alt_lhs > bound;
+
+  // step tests, on the change from the sub-block before at 2^16 against (L + L')^2
+  const u128 pair_sq = static_cast<u128>(r.pair_l) * static_cast<u128>(r.pair_l);
+  const u128 step_bound = static_cast<u128>(tone_th) * pair_sq;
+  const u128 ds_lhs = (static_cast<u128>(NUM_CH) * ds) << 16;
+  const u128 da_lhs = (static_cast<u128>(NUM_CH) * da) << 16;
+  const u128 ds_held_lhs = (static_cast<u128>(NUM_CH) * (ds + ds / 8 + ds / 16)) << 16;
+  const u128 da_held_lhs = (static_cast<u128>(NUM_CH) * (da + da / 8 + da / 16)) << 16;
+  const bool whole = slots == kSubWords;
+  const bool step = whole && loud && before->seen && before->whole && before->loud;
+  const bool dc_step = step && ds_lhs > step_bound;
+  const bool alt_step = kAltTest && step && da_lhs > step_bound;
+
+  // a met step test is a met condition of its class
+  const bool dc_met = loud && (dc_lhs > bound || dc_step);
+  const bool alt_met = kAltTest && loud && (alt_lhs > bound || alt_step);
+  const bool dc_above_held = dc_held_lhs > bound || (step && ds_held_lhs > step_bound);
+  const bool alt_above_held = alt_held_lhs > bound || (step && da_held_lhs > step_bound);
   const bool dc_may = loud && hold->prev_dc && hold->left_dc > 0;
   const bool alt_may = kAltTest && loud && hold->prev_alt && hold->left_alt > 0;
-  const bool dc_held = !dc_met && dc_may && dc_held_lhs > bound;
-  const bool alt_held = !alt_met && alt_may && alt_held_lhs > bound;
+  const bool dc_held = !dc_met && dc_may && dc_above_held;
+  const bool alt_held = !alt_met && alt_may && alt_above_held;
   const bool dc = dc_met || dc_held;
   const bool alt = alt_met || alt_held;
   r.trip = dc || alt;
   r.held = dc_held || alt_held;
   r.quiet = !loud;
+  r.step = step;
+  r.step_met = dc_step || alt_step;
   r.reasons = (dc ? 1 << kBrToneDc : 0) | (alt ? 1 << kBrToneAlt : 0);
   if (cov) {
     if (dc_held) ++cov->held_dc;
@@ -147,15 +203,40 @@ SubResult judge(const int64_t s[NUM_CH], const int64_t a[NUM_CH], int64_t l, uin
       ++cov->held_equal;
     const bool dc_old = loud && hold->prev_dc && hold->left_dc == 0;
     const bool alt_old = kAltTest && loud && hold->prev_alt && hold->left_alt == 0;
-    if ((dc_old && !dc_met && dc_held_lhs > bound) || (alt_old && !alt_met && alt_held_lhs > bound))
+    if ((dc_old && !dc_met && dc_above_held) || (alt_old && !alt_met && alt_above_held))
       ++cov->hold_age_end;
     if ((dc_may && !dc) || (alt_may && !alt)) ++cov->hold_ratio_end;
     if (!loud && (hold->prev_dc || hold->prev_alt)) ++cov->quiet_end;
+
+    if (dc_step && dc_lhs <= bound) ++cov->step_dc;
+    if (alt_step && alt_lhs <= bound) ++cov->step_alt;
+    if ((dc_held && dc_held_lhs <= bound) || (alt_held && alt_held_lhs <= bound)) ++cov->step_held;
+    if (step && ds_lhs == step_bound && r.pair_l > 0) ++cov->step_dc_equal;
+    if (kAltTest && step && da_lhs == step_bound && r.pair_l > 0) ++cov->step_alt_equal;
+    if ((dc_may && !dc_met && dc_held_lhs <= bound && step && ds_held_lhs == step_bound) ||
+        (alt_may && !alt_met && alt_held_lhs <= bound && step && da_held_lhs == step_bound))
+      ++cov->step_held_equal;
+
+    // a step test that would be met where it does not apply
+    const bool above = ds_lhs > step_bound || (kAltTest && da_lhs > step_bound);
+    if (loud && above && before->seen) {
+      if (!whole && before->whole && before->loud) ++cov->step_off_invalid;
+      if (whole && !before->whole && before->loud) ++cov->step_off_invalid_before;
+      if (whole && before->whole && !before->loud) ++cov->step_off_quiet_before;
+    }
   }
   hold->prev_dc = dc;
   hold->prev_alt = alt;
   hold->left_dc = dc_met ? kHoldSubs : std::max(hold->left_dc - 1, 0);
   hold->left_alt = alt_met ? kHoldSubs : std::max(hold->left_alt - 1, 0);
+  for (int c = 0; c < NUM_CH; ++c) {
+    before->s[c] = s[c];
+    before->a[c] = a[c];
+  }
+  before->l = l;
+  before->seen = true;
+  before->whole = whole;
+  before->loud = loud;
   if (cov) {
     if (r.reasons & (1 << kBrToneDc)) ++cov->dc;
     if (r.reasons & (1 << kBrToneAlt)) ++cov->alt;
@@ -222,6 +303,8 @@ class Bench : public UnitBench<Vtic_qual_sub> {
     reasons_ = 0;
     blk_or_ = 0;
     hold_ = Hold();
+    before_ = Before();
+    slots_ = 0;
     ++cov_.resets;
   }
 
@@ -234,12 +317,14 @@ class Bench : public UnitBench<Vtic_qual_sub> {
       if (!goal.second) error("coverage goal not met: %s", goal.first);
     }
     if (cov_.verdicts == 0 || cov_.sum_checks == 0) error("no sub-block was checked");
+    if (cov_.step_sum_checks == 0) error("no step sum was checked");
     const bool ok = errors_ == 0;
-    std::printf("%s %s  subs %ld dc %ld alt %ld held %ld/%ld floor %ld pass %ld gate %ld/%ld "
-                "quiet %ld/%ld\n",
+    std::printf("%s %s  subs %ld dc %ld alt %ld held %ld/%ld step %ld/%ld/%ld floor %ld pass %ld "
+                "gate %ld/%ld quiet %ld/%ld\n",
                 ok ? "PASS" : "FAIL", case_name().c_str(), cov_.verdicts, cov_.dc, cov_.alt,
-                cov_.held_dc, cov_.held_alt, cov_.below_floor, cov_.tested_pass, cov_.gate_high,
-                cov_.gate_low, cov_.quiet_high, cov_.quiet_low);
+                cov_.held_dc, cov_.held_alt, cov_.step_dc, cov_.step_alt, cov_.step_held,
+                cov_.below_floor, cov_.tested_pass, cov_.gate_high, cov_.gate_low,
+                cov_.quiet_high, cov_.quiet_low);
     return ok;
   }
 
@@ -439,6 +524,29 @@ class Bench : public UnitBench<Vtic_qual_sub> {
     if (l != expected.l) {
       error("L %ld, model %ld", static_cast<long>(l), static_cast<long>(expected.l));
     }
+
+    // the change from the sub-block before, once there is one since reset
+    if (!expected.has_before) return;
+    ++cov_.step_sum_checks;
+    for (int c = 0; c < NUM_CH; ++c) {
+      const int64_t ds = sign_extend(
+          static_cast<uint64_t>(root->tic_qual_sub__DOT__acc_step_s_r[c]), kSumW + 1);
+      const int64_t da = sign_extend(
+          static_cast<uint64_t>(root->tic_qual_sub__DOT__acc_step_a_r[c]), kSumW + 1);
+      if (ds != expected.step_s[c]) {
+        error("S_%d - S'_%d %ld, model %ld", c, c, static_cast<long>(ds),
+              static_cast<long>(expected.step_s[c]));
+      }
+      if (da != expected.step_a[c]) {
+        error("A_%d - A'_%d %ld, model %ld", c, c, static_cast<long>(da),
+              static_cast<long>(expected.step_a[c]));
+      }
+    }
+    const int64_t pair = static_cast<int64_t>(root->tic_qual_sub__DOT__acc_pair_r) &
+                         ((int64_t{1} << (kLW + 1)) - 1);
+    if (pair != expected.pair_l) {
+      error("L + L' %ld, model %ld", static_cast<long>(pair), static_cast<long>(expected.pair_l));
+    }
   }
 
   void model(const Word& word) {
@@ -460,10 +568,12 @@ class Bench : public UnitBench<Vtic_qual_sub> {
     if (pos == 0) {
       for (int c = 0; c < NUM_CH; ++c) acc_s_[c] = acc_a_[c] = 0;
       acc_l_ = 0;
+      slots_ = 0;
     }
     word_sub_.push_back(static_cast<long>(subs_.size()));
 
     if (word.valid) {
+      ++slots_;
       for (int l = 0; l < kLanes; ++l) {
         const int c = l % NUM_CH;
         const int64_t s = round_to_s(word.y[l]);
@@ -478,9 +588,11 @@ class Bench : public UnitBench<Vtic_qual_sub> {
 
     if (pos == kSubWords - 1) {
       Hold other_hold = hold_;
-      const SubResult r = judge(acc_s_, acc_a_, acc_l_, blk_tone_th_, blk_pow_min_, &hold_, &cov_);
-      const SubResult other =
-          judge(acc_s_, acc_a_, acc_l_, tone_th_, pow_min_, &other_hold, nullptr);
+      Before other_before = before_;
+      const SubResult r = judge(acc_s_, acc_a_, acc_l_, slots_, blk_tone_th_, blk_pow_min_, &hold_,
+                                &before_, &cov_);
+      const SubResult other = judge(acc_s_, acc_a_, acc_l_, slots_, tone_th_, pow_min_,
+                                    &other_hold, &other_before, nullptr);
       if (other.trip != r.trip) ++cov_.threshold_matters;
       ++cov_.verdicts;
       subs_.push_back(r);
@@ -507,9 +619,11 @@ class Bench : public UnitBench<Vtic_qual_sub> {
   int64_t acc_s_[NUM_CH] = {};
   int64_t acc_a_[NUM_CH] = {};
   int64_t acc_l_ = 0;
+  int slots_ = 0;
   int blk_or_ = 0;
   int reasons_ = 0;
   Hold hold_;
+  Before before_;
   std::vector<SubResult> subs_;
   std::vector<long> word_sub_;
   std::deque<SumEvent> sum_events_;
@@ -703,6 +817,40 @@ bool bounds(Bench& tb) {
                  {"tested and passed", c.tested_pass > 0}});
 }
 
+// a steady tone whose sub-blocks begin at first: inside the band every sub-block from its first
+// trip on trips, and the first trip comes within 20 sub-blocks, outside it none trips from from
+void check_steady(Bench& tb, size_t first, size_t from, double freq, double d, bool inside) {
+  const std::vector<SubResult>& v = tb.subs();
+  if (inside) {
+    size_t k = first;
+    while (k < v.size() && !v[k].trip) ++k;
+    if (k >= first + 20) {
+      tb.error("tone %.6f, %.5f fs from the multiple, trips first in sub-block %ld of %ld", freq, d,
+               static_cast<long>(k - first), static_cast<long>(v.size() - first));
+    }
+    for (; k < v.size(); ++k) {
+      if (!v[k].trip) {
+        tb.error("tone %.6f, %.5f fs from the multiple, not tripped in sub-block %ld", freq, d,
+                 static_cast<long>(k - first));
+      }
+    }
+    return;
+  }
+  for (size_t k = from; k < v.size(); ++k) {
+    if (v[k].trip) {
+      tb.error("tone %.6f, %.5f fs from the multiple, tripped in sub-block %ld", freq, d,
+               static_cast<long>(k - first));
+    }
+  }
+}
+
+// a multiple of fs / NUM_CH, or at NUM_CH 4 now and then an odd multiple of fs/8
+double random_centre(Bench& tb, bool* alternating) {
+  *alternating = kAltTest && tb.rng()() % 3 == 0;
+  if (*alternating) return (tb.rng()() & 1) ? 0.125 : 0.375;
+  return static_cast<double>(1 + tb.rng()() % (NUM_CH / 2 - 1)) / NUM_CH;
+}
+
 // steady tones at k fs / NUM_CH plus or minus d, and at NUM_CH 4 at odd multiples of fs/8,
 // in the blind band, at its edge and outside it, default thresholds
 bool tone_edge(Bench& tb) {
@@ -725,18 +873,64 @@ bool tone_edge(Bench& tb) {
     }
 
     const int kind = static_cast<int>(tb.rng()() % 3);
-    const bool alternating = kAltTest && tb.rng()() % 3 == 0;
+    bool alternating = false;
+    const double centre = random_centre(tb, &alternating);
     double d = 0.0;
-    if (kind == 0) d = 0.0025 + 0.0010 * unit(tb.rng());
-    if (kind == 1) d = 0.0035 + 0.0003 * unit(tb.rng());
-    if (kind == 2) d = 0.0038 + 0.0012 * unit(tb.rng());
-    double centre = 0.0;
-    if (alternating) {
-      centre = (tb.rng()() & 1) ? 0.125 : 0.375;
-    } else {
-      centre = static_cast<double>(1 + tb.rng()() % (NUM_CH / 2 - 1)) / NUM_CH;
-    }
+    if (kind == 0) d = 0.0025 + (kBandEdge - 0.0001 - 0.0025) * unit(tb.rng());
+    if (kind == 1) d = kBandEdge - 0.0001 + 0.0002 * unit(tb.rng());
+    if (kind == 2) d = kBandEdge + 0.0001 + 0.0012 * unit(tb.rng());
     s = Source();
+    s.freq = centre + ((tb.rng()() & 1) ? d : -d);
+    s.amplitude = 32768.0 * (0.25 + 0.64 * unit(tb.rng()));
+    s.phase = phase(tb.rng());
+    s.sigma = 16.0;
+
+    // without a gap the change from the tone before may meet a step test and start a hold
+    const size_t first = tb.subs().size();
+    tb.run(kSubs * kSubWords);
+    if (kind == 0) ++inner;
+    if (kind == 2) ++outer;
+    if (kind != 1) check_steady(tb, first, gap ? first : first + kHoldSubs + 1, s.freq, d, kind == 0);
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"tones inside the band", inner > 8},
+                 {"tones outside the band", outer > 8},
+                 {"dc trip", c.dc > 0},
+                 {"dc met by the step test alone", c.step_dc > 0},
+                 {"alternating step at NUM_CH 4 only", (c.step_alt > 0) == kAltTest},
+                 {"dc held", c.held_dc > 0},
+                 {"alternating held at NUM_CH 4 only", (c.held_alt > 0) == kAltTest},
+                 {"held by the step test alone", c.step_held > 0},
+                 {"hold ended by the ratio", c.hold_ratio_end > 0},
+                 {"hold ended by a quiet sub-block", c.quiet_end > 0},
+                 {"gate high", c.gate_high > 0},
+                 {"gate low", c.gate_low > 0}});
+}
+
+// steady tones 0.0001 fs inside and outside the band edge, after a quiet sub-block: near fs/4
+// at NUM_CH 8, near fs/4 and fs/8 at NUM_CH 4, near fs/16 at NUM_CH 16
+bool step_band_edge(Bench& tb) {
+  tb.begin("step_band_edge");
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  constexpr int kSubs = 48;
+  const double inside = kBandEdge - 0.0001;
+  const double outside = kBandEdge + 0.0001;
+  long inner = 0;
+  long outer = 0;
+  long inner_alt = 0;
+  long outer_alt = 0;
+  start_after_random_delay(tb);
+  while (!tb.next_is_sub_first()) tb.step();
+  for (int tone = 0; tone < 40; ++tone) {
+    Source& s = tb.source();
+    s = Source();
+    tb.run(kSubWords);
+
+    const bool in = tone % 2 == 0;
+    const bool alternating = kAltTest && tone % 4 >= 2;
+    const double centre = alternating ? 0.125 : (NUM_CH == 16 ? 1.0 / 16 : 0.25);
+    const double d = in ? inside : outside;
     s.freq = centre + ((tb.rng()() & 1) ? d : -d);
     s.amplitude = 32768.0 * (0.25 + 0.64 * unit(tb.rng()));
     s.phase = phase(tb.rng());
@@ -744,44 +938,244 @@ bool tone_edge(Bench& tb) {
 
     const size_t first = tb.subs().size();
     tb.run(kSubs * kSubWords);
+    check_steady(tb, first, first, s.freq, d, in);
+    ++(in ? (alternating ? inner_alt : inner) : (alternating ? outer_alt : outer));
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"tones inside the band", inner > 4},
+                 {"tones outside the band", outer > 4},
+                 {"alternating tones at NUM_CH 4 only", (inner_alt > 4 && outer_alt > 4) == kAltTest},
+                 {"dc met by the step test alone", c.step_dc > 0},
+                 {"alternating step at NUM_CH 4 only", (c.step_alt > 0) == kAltTest},
+                 {"gate high", c.gate_high > 0},
+                 {"gate low", c.gate_low > 0}});
+}
+
+// the offsets of a cold start, +-64 LSB at DATA_W 10, under steady tones inside and outside
+// the band; they drop out of the change, so no step test is met outside the band
+bool step_offsets(Bench& tb) {
+  tb.begin("step_offsets");
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  std::uniform_real_distribution<double> offset(-4096.0, 4096.0);
+  constexpr int kSubs = 48;
+  long inner = 0;
+  long outer = 0;
+  start_after_random_delay(tb);
+  while (!tb.next_is_sub_first()) tb.step();
+  for (int tone = 0; tone < 32; ++tone) {
+    Source& s = tb.source();
+    s = Source();
+    tb.run(kSubWords);
+
+    const bool in = tone % 2 == 0;
+    bool alternating = false;
+    const double centre = random_centre(tb, &alternating);
+    const double d = in ? 0.0040 + (kBandEdge - 0.0002 - 0.0040) * unit(tb.rng())
+                        : kBandEdge + 0.0001 + 0.0005 * unit(tb.rng());
+    s.freq = centre + ((tb.rng()() & 1) ? d : -d);
+    s.amplitude = 32768.0 * (0.7 + 0.15 * unit(tb.rng()));
+    s.phase = phase(tb.rng());
+    s.sigma = 16.0;
+    for (int c = 0; c < NUM_CH; ++c) s.offset[c] = offset(tb.rng());
+
+    const size_t first = tb.subs().size();
+    tb.run(kSubs * kSubWords);
+    check_steady(tb, first, first, s.freq, d, in);
+    ++(in ? inner : outer);
+    if (in) continue;
     const std::vector<SubResult>& v = tb.subs();
-    if (kind == 0) {
-      ++inner;
-      size_t k = first;
-      while (k < v.size() && !v[k].trip) ++k;
-      if (k >= first + 20) {
-        tb.error("tone %.6f, %.5f fs from the multiple, trips first in sub-block %ld of %d",
-                      s.freq, d, static_cast<long>(k - first), kSubs);
-      }
-      for (; k < v.size(); ++k) {
-        if (!v[k].trip) {
-          tb.error("tone %.6f, %.5f fs from the multiple, not tripped in sub-block %ld",
-                        s.freq, d, static_cast<long>(k - first));
-        }
-      }
-    }
-    if (kind == 2) {
-      ++outer;
-      const size_t from = gap ? first : first + kHoldSubs;
-      for (size_t k = from; k < v.size(); ++k) {
-        if (v[k].trip) {
-          tb.error("tone %.6f, %.5f fs from the multiple, tripped in sub-block %ld", s.freq,
-                        d, static_cast<long>(k - first));
-        }
+    for (size_t k = first; k < v.size(); ++k) {
+      if (v[k].step_met) {
+        tb.error("tone %.6f with offsets, %.5f fs from the multiple, meets a step test in "
+                 "sub-block %ld",
+                 s.freq, d, static_cast<long>(k - first));
       }
     }
   }
   const Coverage& c = tb.cov();
   return tb.end({{"tones inside the band", inner > 8},
                  {"tones outside the band", outer > 8},
-                 {"dc trip", c.dc > 0},
-                 {"dc held", c.held_dc > 0},
-                 {"alternating held at NUM_CH 4 only", (c.held_alt > 0) == kAltTest},
-                 {"hold ended by the ratio", c.hold_ratio_end > 0},
-                 {"hold ended by its age", c.hold_age_end > 0},
-                 {"hold ended by a quiet sub-block", c.quiet_end > 0},
+                 {"dc met by the step test alone", c.step_dc > 0},
                  {"gate high", c.gate_high > 0},
                  {"gate low", c.gate_low > 0}});
+}
+
+// a tone that only the step tests gate, with single invalid word slots, so that the step test
+// is off in the sub-block of the slot and in the one after it
+bool step_invalid(Bench& tb) {
+  tb.begin("step_invalid");
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  start_after_random_delay(tb);
+  while (!tb.next_is_sub_first()) tb.step();
+  for (int tone = 0; tone < 12; ++tone) {
+    Source& s = tb.source();
+    s = Source();
+    tb.run(kSubWords);
+
+    bool alternating = false;
+    const double centre = random_centre(tb, &alternating);
+    const double d = 0.0040 + 0.0004 * unit(tb.rng());
+    s.freq = centre + ((tb.rng()() & 1) ? d : -d);
+    s.amplitude = 32768.0 * (0.25 + 0.64 * unit(tb.rng()));
+    s.phase = phase(tb.rng());
+    s.sigma = 16.0;
+    for (int sub = 0; sub < 48; ++sub) {
+      const int invalid_at =
+          tb.rng()() % 4 == 0 ? static_cast<int>(tb.rng()() % kSubWords) : kSubWords;
+      for (int w = 0; w < kSubWords; ++w) {
+        s.invalid = w == invalid_at ? 1.0 : 0.0;
+        tb.step();
+      }
+    }
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"invalid words", c.invalid_words > 0},
+                 {"step test off for an invalid slot", c.step_off_invalid > 0},
+                 {"step test off for an invalid slot before", c.step_off_invalid_before > 0},
+                 {"dc met by the step test alone", c.step_dc > 0},
+                 {"alternating step at NUM_CH 4 only", (c.step_alt > 0) == kAltTest},
+                 {"tested and passed", c.tested_pass > 0},
+                 {"gate high", c.gate_high > 0},
+                 {"gate low", c.gate_low > 0}});
+}
+
+// a loud level after a quiet sub-block, whose change would meet the step test, then a tone that
+// only the step tests gate, broken by quiet sub-blocks
+bool step_quiet_before(Bench& tb) {
+  tb.begin("step_quiet_before");
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  start_after_random_delay(tb);
+  Source& s = tb.source();
+
+  // a constant level stays below the plain test at TONE_TH 40000, and below the floor at 7
+  tb.set_tone_th(40000);
+  while (!tb.next_is_block_first()) tb.step();
+  const size_t levels_first = tb.subs().size();
+  for (int round = 0; round < 48; ++round) {
+    const int sign = (tb.rng()() & 1) ? 1 : -1;
+    s = Source();
+    s.use_constant = true;
+    s.constant = sign * 8 * static_cast<int>(tb.rng()() % 8);
+    tb.run(kSubWords);
+    s.constant = sign * 8 * (100 + static_cast<int>(tb.rng()() % 3900));
+    tb.run((1 + tb.rng()() % 3) * kSubWords);
+  }
+  const std::vector<SubResult>& v = tb.subs();
+  for (size_t k = levels_first; k < v.size(); ++k) {
+    if (v[k].trip) tb.error("constant level tripped in sub-block %ld", static_cast<long>(k));
+  }
+
+  tb.set_tone_th(kToneThReset);
+  for (int tone = 0; tone < 8; ++tone) {
+    bool alternating = false;
+    const double centre = random_centre(tb, &alternating);
+    const double d = 0.0040 + 0.0004 * unit(tb.rng());
+    const double amplitude = 32768.0 * (0.25 + 0.64 * unit(tb.rng()));
+    const double start = phase(tb.rng());
+    for (int sub = 0; sub < 48; ++sub) {
+      s = Source();
+      if (tb.rng()() % 6 != 0) {
+        s.freq = centre + d;
+        s.amplitude = amplitude;
+        s.phase = start;
+        s.sigma = 16.0;
+      }
+      tb.run(kSubWords);
+    }
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"step test off for a quiet sub-block before", c.step_off_quiet_before > 0},
+                 {"below floor", c.below_floor > 0},
+                 {"hold ended by a quiet sub-block", c.quiet_end > 0},
+                 {"dc met by the step test alone", c.step_dc > 0},
+                 {"alternating step at NUM_CH 4 only", (c.step_alt > 0) == kAltTest},
+                 {"tested and passed", c.tested_pass > 0}});
+}
+
+// levels v and w = 256 - v per sub-block, both times m, give a change whose step test is
+// exactly at TONE_TH (w - v)^2 and a plain test below it for TONE_TH above 32768
+struct StepLevels {
+  int low = 0;
+  int high = 0;
+  int sign = 1;
+  bool alternating = false;
+  double freq = 0.0;
+};
+
+StepLevels random_step_levels(Bench& tb, int change, bool alternating) {
+  StepLevels p;
+  const int m = 1 + static_cast<int>(tb.rng()() % 16);
+  p.low = m * (256 - change) / 2;
+  p.high = m * (256 + change) / 2;
+  p.sign = (tb.rng()() & 1) ? 1 : -1;
+  p.alternating = alternating;
+  p.freq = tone_freq(tb, true);
+  return p;
+}
+
+void run_step_levels(Bench& tb, const StepLevels& p, int subs) {
+  Source& s = tb.source();
+  for (int sub = 0; sub < subs; ++sub) {
+    const int level = p.sign * 8 * (sub % 2 == 0 ? p.low : p.high);
+    s = Source();
+    s.use_constant = !p.alternating;
+    s.constant = level;
+    s.square = true;
+    s.amplitude = level;
+    s.freq = p.freq;
+    s.phase = 0.25;
+    tb.run(kSubWords);
+  }
+}
+
+// the step test at its exact bound, and one LSB of TONE_TH to either side, for both classes
+bool step_bounds(Bench& tb) {
+  tb.begin("step_bounds");
+  start_after_random_delay(tb);
+  tb.set_pow_min(1);
+  for (int round = 0; round < 60; ++round) {
+    const int change = 182 + 2 * static_cast<int>(tb.rng()() % 37);
+    const StepLevels p = random_step_levels(tb, change, round % 2 == 1);
+    while (!tb.next_is_block_first()) tb.step();
+    tb.set_tone_th(change * change + (round / 2) % 3 - 1);
+    run_step_levels(tb, p, kBlkWords / kSubWords);
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"dc step equal to the bound", c.step_dc_equal > 0},
+                 {"alternating step equal to the bound at NUM_CH 4 only",
+                  (c.step_alt_equal > 0) == kAltTest},
+                 {"dc met by the step test alone", c.step_dc > 0},
+                 {"alternating step at NUM_CH 4 only", (c.step_alt > 0) == kAltTest},
+                 {"tested and passed", c.tested_pass > 0}});
+}
+
+// levels that meet the step test in one block, then its held test at the exact bound,
+// 19 (w - v)^2 / 16, for longer than a hold may last
+bool step_hold_bounds(Bench& tb) {
+  tb.begin("step_hold_bounds");
+  start_after_random_delay(tb);
+  tb.set_pow_min(1);
+  const int subs_per_block = kBlkWords / kSubWords;
+  const int blocks_after = 2 * kHoldSubs / subs_per_block + 1;
+  for (int round = 0; round < 24; ++round) {
+    const int change = 184 + 4 * static_cast<int>(tb.rng()() % 13);
+    const StepLevels p = random_step_levels(tb, change, round % 2 == 1);
+    while (!tb.next_is_block_first()) tb.step();
+    tb.set_tone_th(change * change - 1);
+    run_step_levels(tb, p, subs_per_block);
+    tb.set_tone_th(19 * change * change / 16 + (round / 2) % 3 - 1);
+    run_step_levels(tb, p, blocks_after * subs_per_block);
+  }
+  const Coverage& c = tb.cov();
+  return tb.end({{"held step equal to the bound", c.step_held_equal > 0},
+                 {"held by the step test alone", c.step_held > 0},
+                 {"dc held", c.held_dc > 0},
+                 {"alternating held at NUM_CH 4 only", (c.held_alt > 0) == kAltTest},
+                 {"hold ended by its age", c.hold_age_end > 0},
+                 {"hold ended by the ratio", c.hold_ratio_end > 0}});
 }
 
 // dc and alternating levels that meet the condition in one block, then the held test at
@@ -872,6 +1266,12 @@ int main(int argc, char** argv) {
                                    bounds,
                                    tone_edge,
                                    hold_bounds,
-                                   mixed};
+                                   mixed,
+                                   step_band_edge,
+                                   step_offsets,
+                                   step_invalid,
+                                   step_quiet_before,
+                                   step_bounds,
+                                   step_hold_bounds};
   return run_cases(tb, cases);
 }
