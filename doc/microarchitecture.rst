@@ -394,7 +394,7 @@ sampled for its block:
 - one of the 32 sub-blocks before it met the DC-class condition
 - ``NUM_CH * (MS + floor(MS / 8) + floor(MS / 16)) * 2^15 > TONE_TH * L^2``,
   or the step test applies and
-  ``NUM_CH * (DS + floor(DS / 8) + floor(DS / 16)) * 2^16 > TONE_TH * (L + L')^2``
+  ``NUM_CH * (DS + floor(DS / 4) + floor(DS / 16)) * 2^16 > TONE_TH * (L + L')^2``
 
 The alternating test is held in the same way on AS and DA, at ``NUM_CH`` 4
 only. A
@@ -560,7 +560,7 @@ Reset defaults and their reasons:
      - a cold start at ``DATA_W`` 10 with ±64 LSB offsets and noise at a quarter
        of full scale reaches 0.20, a block that is 80% blind tone reaches 0.6,
        and the sub-block test trips above 0.60 and holds above 0.51, its step
-       test above 0.30 and 0.25
+       test above 0.30 and 0.23
    * - RHO_DC_TH
      - 0.995
      - passes 0.02 fs (0.992), stops below about 0.016 fs
@@ -575,17 +575,47 @@ Reset defaults and their reasons:
      - pulsed traffic with 20% duty keeps about half its blocks
 
 The blind bands follow from these tests at the default thresholds. A steady
-tone up to ``d_M`` from a multiple of ``fs / NUM_CH``, or at ``NUM_CH`` 4 from
-an odd multiple of fs/8, is a use case 4 input, where ``d_M`` is 0.00466 fs at
-``NUM_CH`` 4 and 8 and 0.00473 fs at ``NUM_CH`` 16. The qualifier gates every
-word of such a tone from its first trip on, whether the loops have converged
-or not, and it gates no word of a steady tone 0.00001 fs or more beyond
-``d_M``. The edge lies where the step ratio of the tone, swinging with the
-phase of its alias, no longer stays above the held threshold in every
-sub-block. The block tests trip only much nearer the tone. Every other tone
-from 0.02 to 0.40 fs is an input of use case 2. This includes a tone near an
-odd multiple of ``fs / (2 NUM_CH)`` at ``NUM_CH`` 8 and 16, which no
-qualifier test removes.
+tone within 0.00465 fs of a multiple of ``fs / NUM_CH``, or at ``NUM_CH`` 4 of
+an odd multiple of fs/8, is a use case 4 input, and the qualifier gates every
+word of it from its first trip on, whether the loops have converged or not. A
+steady tone 0.00475 fs or more from every such frequency is gated nowhere and
+is an input of use case 2. Between the two, the swing of the step ratio with
+the alias phase depends on the multiple, so the edge of the band does too:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NUM_CH``
+     - Multiple
+     - Gated whole up to
+     - Gated nowhere from
+   * - 4, 8
+     - fs/4
+     - 0.00465 fs
+     - 0.00467 fs
+   * - 4, 8
+     - fs/8, 3 fs/8
+     - 0.00467 fs
+     - 0.00469 fs
+   * - 16
+     - fs/16
+     - 0.00471 fs
+     - 0.00475 fs
+   * - 16
+     - fs/8, 3 fs/8
+     - 0.00467 fs
+     - 0.00471 fs
+   * - 16
+     - 3 fs/16, fs/4, 5 fs/16
+     - 0.00467 fs
+     - 0.00469 fs
+
+These distances hold on either side of the multiple, for steady tones whose
+sub-block sums reach POW_MIN. The hold of the step test, at 0.76 of its
+threshold, keeps a tone inside an edge gated in every sub-block. The block
+tests trip only much nearer the tone. Every other tone from 0.02 to 0.40 fs
+is an input of use case 2. This includes a tone near an odd multiple of
+``fs / (2 NUM_CH)`` at ``NUM_CH`` 8 and 16, which no qualifier test removes.
 
 Loops
 -----

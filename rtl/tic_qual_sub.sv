@@ -411,7 +411,8 @@ module tic_qual_sub
   // verdict and the gate of the last three sub-blocks
   // NUM_CH * MS * 2^15 > TONE_TH * L^2 is tested as MS > floor(TONE_TH * L^2 / 2^(CH_W + 15)),
   // which is exact for an integer MS, and the held test likewise on MS + MS/8 + MS/16
-  // the step tests are taken the same way on DS and DA against (L + L')^2 and 2^(CH_W + 16)
+  // the step tests are taken the same way on DS and DA against (L + L')^2 and 2^(CH_W + 16),
+  // held on DS + DS/4 + DS/16
   logic [       BR_W-1:0] reasons;
   logic [       BR_W-1:0] met;
   logic [       BR_W-1:0] held;
@@ -433,8 +434,8 @@ module tic_qual_sub
 
   assign ms_held      = HELD_W'(ms_r) + HELD_W'(ms_r >> 3) + HELD_W'(ms_r >> 4);
   assign as_held      = HELD_W'(as_r) + HELD_W'(as_r >> 3) + HELD_W'(as_r >> 4);
-  assign ds_held      = STEP_HELD_W'(ds_r) + STEP_HELD_W'(ds_r >> 3) + STEP_HELD_W'(ds_r >> 4);
-  assign da_held      = STEP_HELD_W'(da_r) + STEP_HELD_W'(da_r >> 3) + STEP_HELD_W'(da_r >> 4);
+  assign ds_held      = STEP_HELD_W'(ds_r) + STEP_HELD_W'(ds_r >> 2) + STEP_HELD_W'(ds_r >> 4);
+  assign da_held      = STEP_HELD_W'(da_r) + STEP_HELD_W'(da_r >> 2) + STEP_HELD_W'(da_r >> 4);
   assign step         = whole_r && prev_full_r;
   assign dc_may_hold  = loud_r && dc_prev_r && dc_left_r != '0;
   assign alt_may_hold = ALT_TEST && loud_r && alt_prev_r && alt_left_r != '0;

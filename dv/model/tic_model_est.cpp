@@ -116,7 +116,10 @@ unsigned StatsModel::sub_block_tones(const int64_t* s, const int64_t* alt, int64
     ms += static_cast<i128>(s[c]) * s[c];
     as += static_cast<i128>(alt[c]) * alt[c];
   }
-  if (held) {
+  if (held && step) {
+    ms += ms / 4 + ms / 16;
+    as += as / 4 + as / 16;
+  } else if (held) {
     ms += ms / 8 + ms / 16;
     as += as / 8 + as / 16;
   }

@@ -172,8 +172,8 @@ SubResult judge(const int64_t s[NUM_CH], const int64_t a[NUM_CH], int64_t l, int
   const u128 step_bound = static_cast<u128>(tone_th) * pair_sq;
   const u128 ds_lhs = (static_cast<u128>(NUM_CH) * ds) << 16;
   const u128 da_lhs = (static_cast<u128>(NUM_CH) * da) << 16;
-  const u128 ds_held_lhs = (static_cast<u128>(NUM_CH) * (ds + ds / 8 + ds / 16)) << 16;
-  const u128 da_held_lhs = (static_cast<u128>(NUM_CH) * (da + da / 8 + da / 16)) << 16;
+  const u128 ds_held_lhs = (static_cast<u128>(NUM_CH) * (ds + ds / 4 + ds / 16)) << 16;
+  const u128 da_held_lhs = (static_cast<u128>(NUM_CH) * (da + da / 4 + da / 16)) << 16;
   const bool whole = slots == kSubWords;
   const bool step = whole && loud && before->seen && before->whole && before->loud;
   const bool dc_step = step && ds_lhs > step_bound;
@@ -1153,7 +1153,7 @@ bool step_bounds(Bench& tb) {
 }
 
 // levels that meet the step test in one block, then its held test at the exact bound,
-// 19 (w - v)^2 / 16, for longer than a hold may last
+// 21 (w - v)^2 / 16, for longer than a hold may last
 bool step_hold_bounds(Bench& tb) {
   tb.begin("step_hold_bounds");
   start_after_random_delay(tb);
@@ -1166,7 +1166,7 @@ bool step_hold_bounds(Bench& tb) {
     while (!tb.next_is_block_first()) tb.step();
     tb.set_tone_th(change * change - 1);
     run_step_levels(tb, p, subs_per_block);
-    tb.set_tone_th(19 * change * change / 16 + (round / 2) % 3 - 1);
+    tb.set_tone_th(21 * change * change / 16 + (round / 2) % 3 - 1);
     run_step_levels(tb, p, blocks_after * subs_per_block);
   }
   const Coverage& c = tb.cov();
