@@ -394,7 +394,7 @@ sampled for its block:
 - one of the 32 sub-blocks before it met the DC-class condition
 - ``NUM_CH * (MS + floor(MS / 8) + floor(MS / 16)) * 2^15 > TONE_TH * L^2``,
   or the step test applies and
-  ``NUM_CH * (DS + floor(DS / 8) + floor(DS / 16)) * 2^16 > TONE_TH * (L + L')^2``
+  ``NUM_CH * (DS + floor(DS / 4) + floor(DS / 16)) * 2^16 > TONE_TH * (L + L')^2``
 
 The alternating test is held in the same way on AS and DA, at ``NUM_CH`` 4
 only. A
@@ -440,31 +440,41 @@ registered at the end of its cycle.
    * - ``t + 1``
      - word sums per channel, magnitude sums per four lanes
    * - ``t + 2``
-     - ``S_c``, ``A_c`` and ``L`` accumulated, whole in ``t + 3``
+     - ``S_c``, ``A_c`` and ``L`` accumulated, with the step sums
+       ``S_c - S'_c``, ``A_c - A'_c`` and ``L + L'``, whole in ``t + 3``
    * - ``t + 3``
-     - first pass: ``S_c^2`` and ``A_c^2`` of the lower half of the channels,
-       ``L^2``, and a copy of the upper half's sums
+     - first pass: ``S_c^2``, ``A_c^2``, ``(S_c - S'_c)^2`` and
+       ``(A_c - A'_c)^2`` of the lower half of the channels, ``L^2`` and
+       ``(L + L')^2``, and a copy of the upper half's sums
    * - ``t + 4``
-     - second pass on the copy, sum of the first-pass squares, TONE_TH times
-       each 20-bit half of ``L^2``, the POW_MIN test
+     - second pass on the copy, sums of the first-pass squares, TONE_TH times
+       each half of ``L^2`` and of ``(L + L')^2``, the POW_MIN test
    * - ``t + 5``
-     - MS, AS and the bound
+     - MS, AS, DS, DA and the two bounds
    * - ``t + 6``
-     - tone tests and their holds, the verdict, the gate history and the
-       quiet flag
+     - tone and step tests and their holds, the verdict, the gate history and
+       the quiet flag
 
 The accumulators take the next sub-block's first word at the end of ``t + 3``,
-which is why the upper half is copied. The squares share ``NUM_CH`` squarers
-for signed sums of 18, 17 or 16 bits (``NUM_CH`` 4, 8 and 16), each used once
-per pass. A squarer forms every cross product of the magnitude's bits once,
-about half the partial products of a multiplier. ``L^2`` is formed on a 20 by
-20 bit multiplier, which in the next cycle takes TONE_TH times the low 20 bits
-of ``L^2`` while a 16 by 20 bit multiplier takes the high 20 bits. The bound is
+which is why the upper half is copied. In the same cycle the step sums start
+from the negated sums and from ``L`` of the sub-block that has just ended, so
+that at its end each holds the change from the sub-block before without a
+separate subtraction. The plain squares share ``NUM_CH`` squarers for signed
+sums of 18, 17 or 16 bits (``NUM_CH`` 4, 8 and 16), and the step squares
+another ``NUM_CH`` for 19, 18 or 17 bits, each used once per pass. A squarer
+forms every cross product of the magnitude's bits once, about half the partial
+products of a multiplier. ``L^2`` is formed on a 20 by 20 bit multiplier,
+which in the next cycle takes TONE_TH times the low 20 bits of ``L^2`` while a
+16 by 20 bit multiplier takes the high 20 bits. ``(L + L')^2`` is formed in
+the same way on a 21 by 21 and a 16 by 21 bit multiplier. The bound is
 ``floor(TONE_TH * L^2 / 2^(15 + log2(NUM_CH)))`` and a tone test trips when MS
-(or AS) exceeds it, which is exact because MS and AS are integers. TONE_TH,
-POW_MIN and the block's last-sub-block flag are captured with the last word
-slot and held until the next sub-block ends, so a sub-block must always be 8
-word slots long.
+(or AS) exceeds it, which is exact because MS and AS are integers. The step
+bound is ``floor(TONE_TH * (L + L')^2 / 2^(16 + log2(NUM_CH)))``, compared with
+DS (or DA) in the same way. A flag records whether every word slot of the
+sub-block was valid, and the flag of the sub-block before is kept only when
+that sub-block was also loud. TONE_TH, POW_MIN and the block's last-sub-block
+flag are captured with the last word slot and held until the next sub-block
+ends, so a sub-block must always be 8 word slots long.
 
 Block test
 ~~~~~~~~~~
@@ -550,7 +560,7 @@ Reset defaults and their reasons:
      - a cold start at ``DATA_W`` 10 with ±64 LSB offsets and noise at a quarter
        of full scale reaches 0.20, a block that is 80% blind tone reaches 0.6,
        and the sub-block test trips above 0.60 and holds above 0.51, its step
-       test above 0.30 and 0.25
+       test above 0.30 and 0.23
    * - RHO_DC_TH
      - 0.995
      - passes 0.02 fs (0.992), stops below about 0.016 fs
@@ -565,17 +575,47 @@ Reset defaults and their reasons:
      - pulsed traffic with 20% duty keeps about half its blocks
 
 The blind bands follow from these tests at the default thresholds. A steady
-tone up to ``d_M`` from a multiple of ``fs / NUM_CH``, or at ``NUM_CH`` 4 from
-an odd multiple of fs/8, is a use case 4 input, where ``d_M`` is 0.00466 fs at
-``NUM_CH`` 4 and 8 and 0.00473 fs at ``NUM_CH`` 16. The qualifier gates every
-word of such a tone from its first trip on, whether the loops have converged
-or not, and it gates no word of a steady tone 0.00001 fs or more beyond
-``d_M``. The edge lies where the step ratio of the tone, swinging with the
-phase of its alias, no longer stays above the held threshold in every
-sub-block. The block tests trip only much nearer the tone. Every other tone
-from 0.02 to 0.40 fs is an input of use case 2. This includes a tone near an
-odd multiple of ``fs / (2 NUM_CH)`` at ``NUM_CH`` 8 and 16, which no
-qualifier test removes.
+tone within 0.00465 fs of a multiple of ``fs / NUM_CH``, or at ``NUM_CH`` 4 of
+an odd multiple of fs/8, is a use case 4 input, and the qualifier gates every
+word of it from its first trip on, whether the loops have converged or not. A
+steady tone 0.00475 fs or more from every such frequency is gated nowhere and
+is an input of use case 2. Between the two, the swing of the step ratio with
+the alias phase depends on the multiple, so the edge of the band does too:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NUM_CH``
+     - Multiple
+     - Gated whole up to
+     - Gated nowhere from
+   * - 4, 8
+     - fs/4
+     - 0.00465 fs
+     - 0.00467 fs
+   * - 4, 8
+     - fs/8, 3 fs/8
+     - 0.00467 fs
+     - 0.00469 fs
+   * - 16
+     - fs/16
+     - 0.00471 fs
+     - 0.00475 fs
+   * - 16
+     - fs/8, 3 fs/8
+     - 0.00467 fs
+     - 0.00471 fs
+   * - 16
+     - 3 fs/16, fs/4, 5 fs/16
+     - 0.00467 fs
+     - 0.00469 fs
+
+These distances hold on either side of the multiple, for steady tones whose
+sub-block sums reach POW_MIN. The hold of the step test, at 0.76 of its
+threshold, keeps a tone inside an edge gated in every sub-block. The block
+tests trip only much nearer the tone. Every other tone from 0.02 to 0.40 fs
+is an input of use case 2. This includes a tone near an odd multiple of
+``fs / (2 NUM_CH)`` at ``NUM_CH`` 8 and 16, which no qualifier test removes.
 
 Loops
 -----
