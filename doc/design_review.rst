@@ -499,6 +499,30 @@ Qualifier and loop corrections
      - Stated: tones up to about 0.412 fs pass and are tracked, and tones
        above it are judged near fs/2 at the default RHO_NYQ_TH.
      - ``review_nyquist_edge`` (perf), ``review_nyquist_side`` (perf)
+   * - R3-5 narrow noise taken for a steady line
+     - Band-limited noise fs/512 wide at 3 fs/16 at (8, 12, 15) passes the
+       line tests of weight forming, and the beat row took the covariance of
+       its ``Y(b)^2`` and ``|Y(b)|^2`` for the image of a steady tone. From
+       the exact correction the loops left -27.3 dBFS.
+     - serious
+     - The beat also sums ``(q q) >> 16``, and the row is formed only when
+       ``BN sum q^2`` is below 9/8 of ``(sum q)^2`` (:doc:`estimator`, Beat
+       row). Noise gives a ratio near 2 and a steady tone one near 1.
+     - ``est_noise_steady``, ``make -C dv/unit/loop_solve test`` and ``make
+       -C dv/model-check test`` (``beat_steady``), ``est_odd_multiple_noise``
+       (perf, known issue)
+   * - R3-6 blind-band edge of a converged and a cold loop
+     - fs/8 - 0.00387 at (4, 10, 7) is accepted whole once the loops have
+       converged and moves skew by 16 units from the exact correction, while a
+       cold start with ±64 LSB offsets gates tones out to about 0.0041 fs, so
+       no one edge held every tone inside it and converged every tone outside.
+     - serious
+     - Step tests on the change of the sub-block sums from the sub-block
+       before, at half the threshold and held at 0.76 of it, which a channel
+       offset does not reach. The band edges are stated per multiple
+       (:doc:`microarchitecture`, Qualifier).
+     - ``hold_band_edge``, ``converge_band_edge``, ``make -C
+       dv/unit/qual_sub test``, ``qual_tone_hold``
 
 Equalizer
 ---------

@@ -147,8 +147,9 @@ brackets is the worst probe of the row over the whole band from 0.02 to
 0.40 fs. A tone entry gives its own spurs. Each row is one test, run as
 `make -C dv run CFG=<build> PERF=1 TEST=<test>`, with the RTL equal to the
 model in every case. Bold entries miss the target. Tones are drawn over the
-whole band less the blind bands of use case 4 (0.004 fs either side of a
-multiple of fs/NUM_CH, and of an odd multiple of fs/8 at NUM_CH 4).
+whole band less every tone within 0.00475 fs of a multiple of fs/NUM_CH, or
+at NUM_CH 4 of an odd multiple of fs/8, where the blind bands of use case 4
+lie (`doc/microarchitecture.rst`, Qualifier).
 
 This RTL, with the capture offset and the beat, ran `est_odd_multiple_tones`
 (a CI test), `est_grid_wide`, `est_grid_tones`, `est_exact_tones` and
@@ -279,27 +280,27 @@ minutes on the default build beside other runs.
     meet the target at seeds 1 to 3 (`est_exact_tones`, -81.2 to -90.8 dBFS
     at the large build), because the beat observes the image under the tone.
     The joint solve of the modes that share bins is not built (DR-20).
-- A steady tone between about 0.0036 and 0.004 fs from a multiple of
-  fs/NUM_CH (at NUM_CH 4 also of an odd multiple of fs/8) lies inside its
-  stated blind band, but once the loops have converged the sub-block test no
-  longer trips on it, so its windows are accepted whole, and the estimator
-  moves gain and skew on it, because its double frequency lies within about
-  4 bins of a mode shift. `hold_band_edge_accepted` (perf) fails on two of
-  its three tones: fs/8 - 0.00387 at (4, 10, 7) moves skew by 14 units, and
-  fs/16 + 0.00383 at (16, 14, 23) skew by 41 and gain by 48, against limits
-  of 13 and 157, with every spur below -88 dBFS. `est_near_shared_tones`
-  (perf, small build, seed 1) moves gain by 224 and skew by 39 units on
-  3 fs/8 + 0.00395. The tone of the failing case, fs/4 - 0.00357 at the
-  default build, and 3 fs/8 - 0.00359 at the small build are now gated whole
-  and move nothing. Two designs were tried against the rest. The hold of a
-  tripped sub-block test (built) makes the gating of a steady tone all or
-  nothing. A lower trip level, tried in a closed-loop copy of the bit-exact
-  model, gates converged tones out to 0.0042 fs, but it keeps cold starts at
-  DATA_W 10 without an eligible window out to 0.0044 to 0.0046 fs and trips
-  88% of the sub-blocks of wideband noise at a cold start at NUM_CH 16, and
-  with a second condition on consecutive sub-blocks the edge keeps less than
-  0.0001 fs on either side and bursts shorter than two sub-blocks no longer
-  trip. Neither was taken.
+- Use case 2 is missed on band-limited noise centred within about a bin of
+  an odd multiple of fs/(2 NUM_CH). The image that mode 2p + 1 makes of the
+  band's mirror then lies under the band, so only the direct image across
+  the band's width observes the mode's second combination of gain and skew.
+  The per-mode solve holds the mode when its normalised determinant falls
+  below 2^-HOLD_LOG2, and the mode keeps the mismatch it started with, or it
+  follows a noisy estimate when it is not held. `est_odd_multiple_noise`
+  (perf, seed 1, worst of the centre and edge probes) gives -34.8, -26.5,
+  -47.1, -54.7, -44.7, -43.9, -48.5 and -57.3 dBFS at (8, 12, 15) and
+  -57.8, -47.9, -61.3 and -47.6 dBFS at (16, 14, 23) on its bands, against
+  -23.2, -26.1, -27.3, -26.6, -44.7, -43.9, -48.5, -57.3 and -26.4, -24.0,
+  -25.3, -47.6 dBFS on the previous release, where the beat row took narrow
+  noise for a steady line. A loop that has converged now stays converged on
+  the bands fs/256 and fs/512 wide (`est_noise_steady`, -90.9 to -97.1
+  dBFS), but drifts to -69.9 and -64.7 dBFS on the bands fs/1024 wide
+  (`est_noise_steady_narrow`, perf). Two changes were tried in the bit-exact
+  closed loop at seed 1: the steadiness test of the beat row (built), which
+  gave -31.8 to -55.4 dBFS on the eight bands at (8, 12, 15), and no hold as
+  well (HOLD_LOG2 16), which gave -24.5 to -43.8 dBFS on five of them and
+  -49.8 to -86.7 on the other three, because an unheld mode follows its
+  noisy estimate. Neither meets -72 dBFS on every band.
 - A coherent tone within about 0.0035 fs of a multiple of fs / (2 NUM_CH)
   can still bias a mode, because the edge of its main lobe falls on pairs
   with a weight. `tone_bias --scan` (`make -C dv/modelrun bias`, one epoch on
