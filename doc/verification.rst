@@ -294,44 +294,53 @@ returns.
 
 ``qual_tone_hold`` fades a tone on its own images against a steady tone at
 0.2013 fs in ramps of 512 sub-blocks, so that its sub-block ratio falls
-through the condition of the tone test and then through the held threshold. The tone's phase is drawn anew for
-every sub-block, which keeps the block tests passing, so every held sub-block
-changes the window sums. Every other ramp has quiet gaps. The windows are
-checked against the model, and the model must count at least one held trip,
-one release by the limit of 32 sub-blocks and one hold ended by a quiet
-sub-block for the DC-class test, and at NUM_CH 4 for the alternating test.
+through the condition of the tone test and then through the held threshold.
+The tone's phase turns by ``pi / NUM_CH`` at every sub-block start, in a
+direction drawn for each ramp. A whole block then sums the tone to zero and
+passes the block tests, so every held sub-block changes the window sums. The
+step tests read about ``1 - cos(pi / NUM_CH)`` (0.29 at NUM_CH 4) of the plain
+test's ratio to its threshold, and that ratio stays below about 1.3, so they
+never trip. Every other ramp has quiet gaps. The windows are checked against
+the model, and the model must count at least one held trip, one release by the
+limit of 32 sub-blocks and one hold ended by a quiet sub-block for the
+DC-class test, and at NUM_CH 4 for the alternating test.
 
-``hold_band_edge`` runs steady tones at 0.89 of full scale inside the edge
-``d_M`` of a blind band (:doc:`microarchitecture`, Qualifier), each from its
-own reset: fs/4 - 0.003574 and fs/4 - 0.00456 at NUM_CH 8, fs/8 - 0.00387,
-fs/8 - 0.00372, fs/8 + 0.00354 and fs/8 - 0.00456 at NUM_CH 4, and
-fs/16 + 0.00383 and fs/16 + 0.00463 at NUM_CH 16. The last tone of each build
-lies 0.0001 fs inside ``d_M``. The converter has offsets within ±40 LSB, gains
-within ±2% and skews within ±0.4% of a sample period, gain and skew of zero
-mean, and 0.5 LSB rms noise. The test writes the exact correction of these
-mismatches at the tone's frequency to the foreground bank, applies it and then
-writes CTRL with 0x72. The exact correction is solved from the converter model
-and the differentiator coefficients with gain and skew of zero mean, and each
-channel's derivative is taken from its gain-corrected neighbours. The active
-bank is read in every window for 2^24 aggregate samples, and no coefficient may
-move from the exact correction by more than the hold limits. The test fails
-when a tone lies outside the blind band. ``converge_band_edge`` runs use case 2
-cold starts on tones 0.0001 fs beyond ``d_M`` around the same centres, on the
-side of each edge tone and moved to an odd bin, and each must meet -72 dBFS
-after 2^24 samples.
+The blind bands of :doc:`microarchitecture` (Qualifier) give two distances
+from a multiple of ``fs / NUM_CH``, or at NUM_CH 4 from a multiple of fs/8. A
+steady tone within 0.00465 fs is a use case 4 input at every NUM_CH, and one
+0.00475 fs or more away is a use case 2 input.
 
-A test that draws a tone takes it from 0.02 to 0.40 fs, on an odd bin of the
-65,536-point spur FFT and farther than ``d_M`` from the centre of every blind
-band of :doc:`microarchitecture` (Qualifier). ``est_near_shared_tones`` runs cold starts on tones within
-0.0045 fs of an odd multiple of ``fs / (2 NUM_CH)``, where the images of the
-tone and of its mirror lie under one main lobe of the estimator's block. At
-NUM_CH 8 it runs 0.06192, 0.06347, 0.18854, 0.31194 and 0.31196 fs, at
-NUM_CH 16 0.15569 and 0.15571 fs, each moved to an odd bin, and at
-every build six tones drawn from the seed. A tone outside the blind bands must
-meet -72 dBFS after 2^24 samples, as in ``est_grid_tones``. At NUM_CH 4 a
-drawn tone inside the blind band of an odd multiple of fs/8 is a blind input.
-It runs after the warm-up of ``hold_all`` and under the same coefficient
-limits and recovery rule, and the test fails when no draw falls inside one.
+``hold_band_edge`` runs steady tones at 0.89 of full scale within 0.00465 fs
+of a multiple, each from its own reset: fs/4 - 0.003574 and fs/4 - 0.00455 at
+NUM_CH 8, fs/8 - 0.00387, fs/8 - 0.00372, fs/8 + 0.00354 and fs/8 - 0.00455 at
+NUM_CH 4, and fs/16 + 0.00383 and fs/16 + 0.00455 at NUM_CH 16. The last tone
+of each build lies 0.0001 fs inside 0.00465 fs. The converter has offsets
+within ±40 LSB, gains within ±2% and skews within ±0.4% of a sample period,
+gain and skew of zero mean, and 0.5 LSB rms noise. The test writes the exact
+correction of these mismatches at the tone's frequency to the foreground bank,
+applies it and then writes CTRL with 0x72. The exact correction is solved from
+the converter model and the differentiator coefficients with gain and skew of
+zero mean, and each channel's derivative is taken from its gain-corrected
+neighbours. The active bank is read in every window for 2^24 aggregate
+samples, and no coefficient may move from the exact correction by more than
+the hold limits. The test fails when a tone lies more than 0.00465 fs from its
+multiple. ``converge_band_edge`` runs use case 2 cold starts on tones 0.00485
+fs from the same multiples, on the side of each edge tone. Each tone is moved
+to the nearest odd bin, and outward by two bins while it lies nearer than
+0.00475 fs, and each must meet -72 dBFS after 2^24 samples.
+
+A test that draws a use case 2 tone takes it from 0.02 to 0.40 fs, on an odd
+bin of the 65,536-point spur FFT, and draws again when it lies nearer than
+0.00475 fs to a multiple. ``est_near_shared_tones`` runs cold starts on tones
+within 0.0045 fs of an odd multiple of ``fs / (2 NUM_CH)``, where the images
+of the tone and of its mirror lie under one main lobe of the estimator's
+block. At NUM_CH 8 it runs 0.06192, 0.06347, 0.18854, 0.31194 and 0.31196 fs,
+at NUM_CH 16 0.15569 and 0.15571 fs, each moved to an odd bin, and at every
+build six tones drawn from the seed. A tone outside the blind bands must meet
+-72 dBFS after 2^24 samples, as in ``est_grid_tones``. At NUM_CH 4 a drawn
+tone inside the blind band of an odd multiple of fs/8 is a blind input. It
+runs after the warm-up of ``hold_all`` and under the same coefficient limits
+and recovery rule, and the test fails when no draw falls inside one.
 
 ``est_odd_multiple_tones`` runs the failing use case 2 inputs near an odd
 multiple of ``fs / (2 NUM_CH)`` as they are given, without moving them to an

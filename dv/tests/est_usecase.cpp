@@ -24,11 +24,13 @@ LoopCfg spec_loop_cfg(int data_w) {
   return c;
 }
 
-double blind_band(int num_ch) { return num_ch == 16 ? 0.00473 : 0.00466; }
+double blind_distance(double f, int num_ch) {
+  const double step = num_ch == 4 ? 1.0 / 8 : 1.0 / num_ch;
+  return std::fabs(f - std::round(f / step) * step);
+}
 
 bool in_blind_band(double f, int num_ch) {
-  const double step = num_ch == 4 ? 1.0 / 8 : 1.0 / num_ch;
-  return std::fabs(f - std::round(f / step) * step) <= blind_band(num_ch);
+  return blind_distance(f, num_ch) < kUseCase2Distance;
 }
 
 double random_tone(Tb& tb) {

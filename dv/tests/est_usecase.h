@@ -26,10 +26,15 @@ constexpr double kOffsetRange = 64.0;  // lsb
 constexpr double kGainRange = 0.03;
 constexpr double kSkewRange = 0.005;  // sample periods
 
-// edge d_M of the blind band either side of a use case 4 tone, in fs
-double blind_band(int num_ch);
+// distances in fs from a multiple of fs / NUM_CH or, at NUM_CH 4, of fs / 8: a steady tone
+// within kUseCase4Distance is gated whole, and one kUseCase2Distance or more away is gated
+// nowhere
+constexpr double kUseCase4Distance = 0.00465;
+constexpr double kUseCase2Distance = 0.00475;
 
-// up to blind_band() from a multiple of fs / NUM_CH or, at NUM_CH 4, of an odd multiple of fs / 8
+// distance from the nearest such multiple, in fs
+double blind_distance(double f, int num_ch);
+// nearer than kUseCase2Distance, so not a use case 2 input
 bool in_blind_band(double f, int num_ch);
 // tone frequency from 0.02 to 0.40 fs outside the blind bands, coherent in an FFT block
 double random_tone(Tb& tb);

@@ -86,9 +86,18 @@ std::vector<EdgeTone> edge_tones(int num_ch) {
   return {{0.0625, 0.00383}};
 }
 
-// a tone the given distance beyond the edge of the blind band around an edge tone, on its side
-double beyond_edge(const EdgeTone& e, double distance, int num_ch) {
-  return e.centre + std::copysign(blind_band(num_ch) + distance, e.offset);
+// a tone the given distance from the centre of an edge tone, on its side
+double at_distance(const EdgeTone& e, double distance) {
+  return e.centre + std::copysign(distance, e.offset);
+}
+
+// the odd FFT bin nearest a tone the given distance out, moved outward while it is nearer
+// than kUseCase2Distance
+double odd_bin_outside(const EdgeTone& e, double distance) {
+  const double bin = 1.0 / static_cast<double>(kFftSamples);
+  double f = coherent(at_distance(e, distance), kFftSamples);
+  while (std::fabs(f - e.centre) < kUseCase2Distance) f += std::copysign(2.0 * bin, e.offset);
+  return f;
 }
 
 // offsets within 40 LSB, gains within 2% and skews within 0.4% of a sample period, the last
@@ -219,30 +228,34 @@ void converge_at_edge(Tb& tb, double f0, const char* name) {
 }  // namespace
 
 // use case 4 at the edge of a blind band: steady tones over the exact correction, the edge tones
-// and one 0.0001 fs inside the edge
+// and one 0.0001 fs inside the use case 4 distance
 TIC_TEST(hold_band_edge, TIC_CFG_DEFAULT | TIC_CFG_SMALL | TIC_CFG_LARGE) {
   const int nc = tb.num_ch();
   std::vector<double> tones;
   for (const EdgeTone& e : edge_tones(nc)) tones.push_back(e.freq());
-  tones.push_back(beyond_edge(edge_tones(nc).front(), -0.0001, nc));
+  tones.push_back(at_distance(edge_tones(nc).front(), kUseCase4Distance - 0.0001));
   for (double f : tones) {
-    TIC_REQUIRE(in_blind_band(f, nc), "tone %.6f lies outside the blind band", f);
+    TIC_REQUIRE(blind_distance(f, nc) <= kUseCase4Distance,
+                "tone %.6f lies %.6f fs from its multiple, beyond the use case 4 distance %.5f",
+                f, blind_distance(f, nc), kUseCase4Distance);
     char name[32];
     std::snprintf(name, sizeof name, "%.6f", f);
     hold_at_edge(tb, f, name);
   }
 }
 
-// use case 2 from cold 0.0001 fs beyond the edge, beside each edge tone
+// use case 2 from cold 0.0001 fs beyond the use case 2 distance, beside each edge tone
 TIC_TEST(converge_band_edge, TIC_ALL) {
   const int nc = tb.num_ch();
   std::vector<double> tones;
   for (const EdgeTone& e : edge_tones(nc)) {
-    const double f = coherent(beyond_edge(e, 0.0001, nc), kFftSamples);
+    const double f = odd_bin_outside(e, kUseCase2Distance + 0.0001);
     if (std::find(tones.begin(), tones.end(), f) == tones.end()) tones.push_back(f);
   }
   for (double f : tones) {
-    TIC_REQUIRE(!in_blind_band(f, nc), "tone %.6f lies inside a blind band", f);
+    TIC_REQUIRE(!in_blind_band(f, nc),
+                "tone %.6f lies %.6f fs from its multiple, nearer than the use case 2 distance "
+                "%.5f", f, blind_distance(f, nc), kUseCase2Distance);
     char name[32];
     std::snprintf(name, sizeof name, "%.6f", f);
     converge_at_edge(tb, f, name);

@@ -151,10 +151,9 @@ TIC_TEST(qual_sub_block_gating, TIC_ALL) {
 
 // a tone on its own images fades against a steady tone at 0.2013 fs in ramps of 512
 // sub-blocks, so its sub-block ratio falls through the condition and then through the held
-// threshold. Its phase is drawn anew for every sub-block, which keeps the block tests passing.
-// Every other ramp has quiet gaps of three sub-blocks just past the condition. Windows follow
-// the model, and the model sees tests held, released by the 32 sub-block limit and ended by a
-// quiet sub-block.
+// threshold. Every other ramp has quiet gaps of three sub-blocks just past the condition.
+// Windows follow the model, and the model sees tests held, released by the 32 sub-block limit
+// and ended by a quiet sub-block.
 TIC_TEST(qual_tone_hold, TIC_ALL) {
   const int nc = tb.num_ch();
   const uint64_t ramp = 4096;
@@ -164,10 +163,16 @@ TIC_TEST(qual_tone_hold, TIC_ALL) {
   tb.set_cycle_limit((windows + 4) * len + 20000);
   EstEnv env(tb);
   const double full = std::ldexp(1.0, tb.data_w() - 1);
-  std::uniform_real_distribution<double> turn(0.0, 2.0 * M_PI);
-  std::vector<double> phases((windows + 4) * len / 8);
-  for (double& p : phases) p = turn(tb.rng());
   std::normal_distribution<double> noise(0.0, 1.0);
+
+  // the tone's phase turns by pi / NUM_CH at every sub-block start of the window count, a
+  // whole turn per block, in a direction drawn for each ramp. A whole block sums the tone to
+  // zero and passes, and the step test, against its own threshold, reads 1 - cos(pi / NUM_CH)
+  // (0.29 at NUM_CH 4) of the plain test and never trips. A phase drawn anew for every
+  // sub-block meets the step test in most sub-blocks, and then no hold reaches the limit.
+  const double turn = M_PI / nc;
+  double phase = std::uniform_real_distribution<double>(0.0, 2.0 * M_PI)(tb.rng());
+  double direction = 1.0;
   uint64_t origin = 0;
   tb.set_source([&](uint64_t cycle) {
     Word w;
@@ -175,6 +180,8 @@ TIC_TEST(qual_tone_hold, TIC_ALL) {
     const uint64_t n = cycle >= origin ? cycle - origin : 0;
     const uint64_t r = n / ramp % ramps;
     const uint64_t at = n % ramp;
+    if (at == 0) direction = tb.rand_bits(1) ? 1.0 : -1.0;
+    if (env.head.count() % 8 == 0) phase += direction * turn;
     if (r % 2 == 1 && at >= 1888 && at < 2232 && (at - 1888) % 160 < 24) {
       for (int l = 0; l < kLanes; ++l) w.s[l] = (l % nc) & 1;
       return w;
@@ -182,7 +189,6 @@ TIC_TEST(qual_tone_hold, TIC_ALL) {
     // the alternating tone takes half the ramps at NUM_CH 4
     const double f = nc == 4 && r % 4 >= 2 ? 0.5 / nc : 1.0 / nc;
     const double a = 0.4 * (1.0 - 0.4 * static_cast<double>(at) / ramp);
-    const double phase = phases[n / 8 % phases.size()];
     for (int l = 0; l < kLanes; ++l) {
       const double m = static_cast<double>(16 * cycle + l);
       const double x = full * (a * std::cos(phase + 2.0 * M_PI * std::fmod(f * m, 1.0)) +
@@ -228,13 +234,18 @@ TIC_TEST(qual_tone_hold, TIC_ALL) {
       if (subs[i - 1].quiet && recent) ++quiet_ended[t];
     }
   }
+  uint64_t tone_blocks = 0;
+  for (const BlockVerdict& k : env.stats.blocks)
+    if (k.own & (est::kBrToneDc | est::kBrToneAlt)) ++tone_blocks;
   figure("qual_tone_hold num_ch=%d windows=%d sub_blocks=%zu held_dc=%llu released_dc=%llu "
-         "quiet_ended_dc=%llu held_alt=%llu released_alt=%llu quiet_ended_alt=%llu",
+         "quiet_ended_dc=%llu held_alt=%llu released_alt=%llu quiet_ended_alt=%llu blocks=%zu "
+         "blocks_failed_on_tone=%llu",
          nc, judged, subs.size(), static_cast<unsigned long long>(held[0]),
          static_cast<unsigned long long>(released[0]),
          static_cast<unsigned long long>(quiet_ended[0]),
          static_cast<unsigned long long>(held[1]), static_cast<unsigned long long>(released[1]),
-         static_cast<unsigned long long>(quiet_ended[1]));
+         static_cast<unsigned long long>(quiet_ended[1]), env.stats.blocks.size(),
+         static_cast<unsigned long long>(tone_blocks));
   for (int t = 0; t < 2; ++t) {
     // the alternating test trips only at NUM_CH 4
     if (t == 1 && nc != 4) {
