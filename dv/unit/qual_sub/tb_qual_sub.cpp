@@ -41,8 +41,10 @@ constexpr uint32_t kPowMinMax = (1u << 24) - 1;
 // sub-blocks after a met condition in which a test may be held
 constexpr int kHoldSubs = 32;
 
-// d_M, the distance from its multiple up to which a steady tone is gated whole
-constexpr double kBandEdge = NUM_CH == 16 ? 0.00473 : 0.00466;
+// distances from its multiple up to which a steady tone is gated whole, and from which it is
+// gated nowhere
+constexpr double kGatedWhole = 0.00465;
+constexpr double kGatedNowhere = 0.00475;
 
 // verdict after the last word of a sub-block, gate after the word
 constexpr int kVerdictLag = 7;
@@ -876,9 +878,9 @@ bool tone_edge(Bench& tb) {
     bool alternating = false;
     const double centre = random_centre(tb, &alternating);
     double d = 0.0;
-    if (kind == 0) d = 0.0025 + (kBandEdge - 0.0001 - 0.0025) * unit(tb.rng());
-    if (kind == 1) d = kBandEdge - 0.0001 + 0.0002 * unit(tb.rng());
-    if (kind == 2) d = kBandEdge + 0.0001 + 0.0012 * unit(tb.rng());
+    if (kind == 0) d = 0.0025 + (kGatedWhole - 0.0001 - 0.0025) * unit(tb.rng());
+    if (kind == 1) d = kGatedWhole - 0.0001 + (kGatedNowhere - kGatedWhole + 0.0002) * unit(tb.rng());
+    if (kind == 2) d = kGatedNowhere + 0.0001 + 0.0012 * unit(tb.rng());
     s = Source();
     s.freq = centre + ((tb.rng()() & 1) ? d : -d);
     s.amplitude = 32768.0 * (0.25 + 0.64 * unit(tb.rng()));
@@ -914,8 +916,8 @@ bool step_band_edge(Bench& tb) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
   constexpr int kSubs = 48;
-  const double inside = kBandEdge - 0.0001;
-  const double outside = kBandEdge + 0.0001;
+  const double inside = kGatedWhole - 0.0001;
+  const double outside = kGatedNowhere + 0.0001;
   long inner = 0;
   long outer = 0;
   long inner_alt = 0;
@@ -971,8 +973,8 @@ bool step_offsets(Bench& tb) {
     const bool in = tone % 2 == 0;
     bool alternating = false;
     const double centre = random_centre(tb, &alternating);
-    const double d = in ? 0.0040 + (kBandEdge - 0.0002 - 0.0040) * unit(tb.rng())
-                        : kBandEdge + 0.0001 + 0.0005 * unit(tb.rng());
+    const double d = in ? 0.0040 + (kGatedWhole - 0.0002 - 0.0040) * unit(tb.rng())
+                        : kGatedNowhere + 0.0001 + 0.0005 * unit(tb.rng());
     s.freq = centre + ((tb.rng()() & 1) ? d : -d);
     s.amplitude = 32768.0 * (0.7 + 0.15 * unit(tb.rng()));
     s.phase = phase(tb.rng());
