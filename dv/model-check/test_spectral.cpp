@@ -1837,7 +1837,7 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
 
   // beat sums at the reference exponent, kept as exact integers
   struct RefBeat {
-    long double v[5] = {0, 0, 0, 0, 0};
+    long double v[6] = {0, 0, 0, 0, 0, 0};
     uint32_t n = 0;
   };
   const long double top = std::ldexp(1.0L, 63);
@@ -1847,7 +1847,8 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
   bool er_set = false;
   int er = 0;
   auto beat_same = [](const RefBeat& a, const BeatSums& b) {
-    return a.v[0] == b.pre && a.v[1] == b.pim && a.v[2] == b.q && a.v[3] == b.tre && a.v[4] == b.tim && a.n == b.n;
+    return a.v[0] == b.pre && a.v[1] == b.pim && a.v[2] == b.q && a.v[3] == b.tre && a.v[4] == b.tim &&
+           a.v[5] == b.tq && a.n == b.n;
   };
 
   // epoch sums at every verdict after the first epoch end
@@ -1902,8 +1903,9 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
       const long double pre = re * re - im * im;
       const long double pim = 2 * re * im;
       const long double q = re * re + im * im;
-      const long double terms[5] = {pre, pim, q, std::floor(pre * q / 65536), std::floor(pim * q / 65536)};
-      for (int i = 0; i < 5; ++i) {
+      const long double terms[6] = {pre, pim, q, std::floor(pre * q / 65536), std::floor(pim * q / 65536),
+                                    std::floor(q * q / 65536)};
+      for (int i = 0; i < 6; ++i) {
         const long double scale = std::ldexp(1.0L, (i < 3 ? 2 : 4) * de);
         beat_window.v[i] = sat64(beat_window.v[i] + std::floor(terms[i] * scale));
       }
@@ -1948,7 +1950,7 @@ bool check_path(const Script& sc, uint64_t slots, const tic::SpectralPath& sp,
         epoch[k].s2 = add_sat(epoch[k].s2, window[k].s2, &sat);
       }
       count += wcount;
-      for (int i = 0; i < 5; ++i) beat_epoch.v[i] = sat64(beat_epoch.v[i] + beat_window.v[i]);
+      for (int i = 0; i < 6; ++i) beat_epoch.v[i] = sat64(beat_epoch.v[i] + beat_window.v[i]);
       beat_epoch.n = std::min<uint32_t>(65535, beat_epoch.n + beat_window.n);
     }
     window.assign(modes, ModeSums{});

@@ -104,7 +104,7 @@ struct BeatLine {
 };
 BeatCtx beat_line(const uint64_t p[256], int num_ch, BeatLine* seen = nullptr);
 
-// pre, pim, q, tre and tim of Y(b), present when the context is valid
+// pre, pim, q, tre, tim and tq of Y(b), present when the context is valid
 struct BeatBlock {
   bool valid = false;
   int64_t pre = 0;

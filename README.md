@@ -38,9 +38,12 @@ same repository and is described in its own section below.
   bursts) and their neighbours are left out, so pulsed traffic still
   calibrates. Tones on their own images are also caught in sub-blocks of
   8 word slots ahead of the statistics, so a pulsed tone at k fs/NUM_CH is
-  masked too, and the qualifier takes its thresholds once per block. A
-  sub-block tone test that has tripped is held through the slow swing of a
-  steady tone's alias, so such a tone is gated whole or not at all.
+  masked too, and the qualifier takes its thresholds once per block. A step
+  test on the change of the sub-block sums, which channel offsets do not
+  reach, carries the gating out to the band's edge, and a tripped test is
+  held through the swing of a steady tone's alias, so a steady tone is
+  gated whole within 0.00465 fs of its multiple, whether the loops have
+  converged or not, and nowhere from 0.00475 fs.
 - Offset loop on every eligible window, whose step ramps from 1 down to
   2^-KO (KO 8 at reset) after a cold start, so that it ends on the mean of
   every window since. Gain and skew from a spectral
@@ -55,7 +58,8 @@ same repository and is described in its own section below.
   channel steps. For a tone near an odd multiple of fs/(2 NUM_CH), whose
   mirror image lies under the tone itself, a beat estimate from the
   covariance of the tone's bin over the epoch's blocks adds that image to
-  its mode before the solve. A block is dropped when it was measured under another
+  its mode before the solve, when the bin's power is steady from block to
+  block as a tone's is and narrow noise's is not. A block is dropped when it was measured under another
   coefficient set, is in flight at an epoch end, lies in a blind qualifier
   block, or holds an invalid, bypassed or overrange word or a quiet
   sub-block. Cold and tracking steps, leakage, clamps, gain
@@ -151,14 +155,15 @@ whole band less every tone within 0.00475 fs of a multiple of fs/NUM_CH, or
 at NUM_CH 4 of an odd multiple of fs/8, where the blind bands of use case 4
 lie (`doc/microarchitecture.rst`, Qualifier).
 
-This RTL, with the capture offset and the beat, ran `est_odd_multiple_tones`
-(a CI test), `est_grid_wide`, `est_grid_tones`, `est_exact_tones` and
-`est_near_shared_tones` at the default and large builds, and
-`est_grid_wide`, `est_grid_tones` and `est_near_shared_tones` at the small
-build. The other rows give earlier releases: `drift` ran on the previous
-release, whose estimator also took one block every 1,024 word clocks but at
-a fixed capture slot, and the rest on release 1.1, whose estimator took one
-block every 2,048 word clocks.
+This RTL, with the steadiness test of the beat row and the qualifier's step
+tests, ran `est_odd_multiple_tones` and `est_noise_steady` (CI tests),
+`est_odd_multiple_noise` and `est_noise_steady_narrow` at the default and
+large builds. `est_grid_wide`, `est_grid_tones`, `est_exact_tones` and
+`est_near_shared_tones` give the previous release, which had the capture
+offset and the beat but neither of those tests, `drift` the release before
+it, whose estimator also took one block every 1,024 word clocks but at a
+fixed capture slot, and the rest release 1.1, whose estimator took one block
+every 2,048 word clocks.
 
 | Test | default (8, 12, 15) | small (4, 10, 7) | large (16, 14, 23) |
 |---|---|---|---|
@@ -170,6 +175,9 @@ block every 2,048 word clocks.
 | `est_near_shared_tones`: fs/16 - 0.00057, fs/16 + 0.00099, 3 fs/16 + 0.00105, 5 fs/16 - 0.00057, 5 fs/16 - 0.00053 (default), 5 fs/32 - 0.00057, 5 fs/32 - 0.00053 (large), then six tones drawn within 0.0045 fs of odd multiples of fs/(2 NUM_CH) | -91.4, -86.4, -93.8, -95.3, -95.7; drawn -80.0 to -95.4 | use case 4 hold on the draws in a blind band: **one of six (3 fs/8 + 0.00395) moves gain and skew by 224 and 39 units**, 3 fs/8 - 0.00359 holds (13 and 5) | -99.1, -94.8; drawn -79.9 to -94.8 |
 | `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | -87.2, -84.1, -83.7 | not applicable | -87.5, -86.4, -84.6, -84.0, -82.7, -90.3 |
 | `est_odd_multiple_tones` (CI): the tones of the failing case near odd multiples of fs/(2 NUM_CH), 0.06192, 0.06347, 0.18854, 0.31194, 0.31196 and 0.188309 fs (default), 0.03067, 0.03222, 0.09479, 0.15569 and 0.15571 fs (large) | -92.7, -93.7, -83.1, -95.2, -91.0, -86.5 | not applicable | -97.3, -98.6, -88.9, -92.3, -93.5 |
+| `est_noise_steady` (CI): from the exact correction, noise fs/256 wide at 0.31218 fs and fs/512 wide at 0.18750 fs (default), fs/256 at 0.15593 fs and fs/512 at 0.28125 fs (large) | -90.9, -90.9 | not applicable | -97.1, -91.9 |
+| `est_noise_steady_narrow`: the same for fs/1024 wide at 0.06107 fs (default) and 0.21732 fs (large) | **-69.9** | not applicable | **-64.7** |
+| `est_odd_multiple_noise`: cold starts on noise fs/256 at 0.31218, fs/512 at 0.18750 and 0.18875, fs/1024 at 0.06107, fs/256 at 0.31342, fs/64 at 0.31218 and 0.18667, fs/128 at 0.18757 fs (default); fs/256 at 0.15593, fs/512 at 0.28125, fs/1024 at 0.21732, fs/64 at 0.28042 fs (large) | **-34.8, -26.5, -47.1, -54.7, -44.7, -43.9, -48.5, -57.3** | not applicable | **-57.8, -47.9, -61.3, -47.6** |
 | `converge_noise_cold`, worst probe over the band | -77.0 | **-67.1** | -77.0 |
 | `converge_noise_cold_sched`: KG and KS 2 from EST_EPOCH 12, 3 from 18 | -82.2 | **-64.8** | -89.6 |
 | `converge_pulsed` | -89.3 | -86.7 | -86.7 |
