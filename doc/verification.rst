@@ -110,8 +110,9 @@ testbench that compares it with that model:
        against a double FFT below 32 LSB of ``Y 2^E`` (worst seen 16.9)
    * - ``dv/unit/est_xspec``
      - block sums and the ``q`` stream of random, extreme and realistic
-       spectra and weights at ``NUM_CH`` 4, 8 and 16, back-to-back passes, the
-       pass budget
+       spectra and weights at ``NUM_CH`` 4, 8 and 16, the beat values of
+       ``Y(b)`` (``pre``, ``pim``, ``q``, ``tre``, ``tim``, ``tq``),
+       back-to-back passes, the pass budget
    * - ``dv/unit/est_weight``
      - ``P`` and the weights for random, saturating, zero and one-bin power,
        forms in a row, exact quotients, the forming time
@@ -122,7 +123,9 @@ testbench that compares it with that model:
    * - ``dv/unit/loop_solve``
      - the mode solve and channel estimates for random 64-bit sums, every
        hold case, the group shifts, saturation, and sums from synthetic
-       spectra with known gain and skew
+       spectra with known gain and skew, the beat row, and its steadiness
+       test at the exact bound of the compare, at every ``eu`` and range of
+       ``s``
    * - ``dv/unit/loop_epoch``
      - the loop engine's shadow writes, clamps, CONVERGED and EST_HELD at runs
        that do and do not end an epoch, the cold steps, the run lengths and the
