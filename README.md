@@ -172,7 +172,7 @@ every 2,048 word clocks.
 | `est_grid_fs64`: the same centres | -88.1, -90.2, -89.0, -91.0, **-53.2** (-53.2) | -82.0, -80.2, -83.6, -82.2, -73.2 (-60.2) | -96.2, -94.9, -93.3, -95.4, **-60.8** (-60.8) |
 | `est_grid_fs256`: the same centres | -89.0, -90.0, -92.6, -90.8, -78.8 (-75.3) | -79.9, -81.4, -82.6, -80.2, -79.2 (-64.4) | -94.9, -94.8, -91.7, -94.1, -73.5 (-73.5) |
 | `est_grid_tones`: four tones drawn over the band | -92.1 to -95.7 | -86.8 to -90.3 | -79.9 to -98.1 |
-| `est_near_shared_tones`: fs/16 - 0.00057, fs/16 + 0.00099, 3 fs/16 + 0.00105, 5 fs/16 - 0.00057, 5 fs/16 - 0.00053 (default), 5 fs/32 - 0.00057, 5 fs/32 - 0.00053 (large), then six tones drawn within 0.0045 fs of odd multiples of fs/(2 NUM_CH) | -91.4, -86.4, -93.8, -95.3, -95.7; drawn -80.0 to -95.4 | use case 4 hold on the draws in a blind band: **one of six (3 fs/8 + 0.00395) moves gain and skew by 224 and 39 units**, 3 fs/8 - 0.00359 holds (13 and 5) | -99.1, -94.8; drawn -79.9 to -94.8 |
+| `est_near_shared_tones`: fs/16 - 0.00057, fs/16 + 0.00099, 3 fs/16 + 0.00105, 5 fs/16 - 0.00057, 5 fs/16 - 0.00053 (default), 5 fs/32 - 0.00057, 5 fs/32 - 0.00053 (large), then six tones drawn within 0.0045 fs of odd multiples of fs/(2 NUM_CH) | -91.4, -86.4, -93.8, -95.3, -95.7; drawn -80.0 to -95.4 | use case 4 hold on the six draws, every one inside a blind band on this RTL: at most 1 offset, 18 gain and 5 skew units, then -82.7 to -87.8 dBFS within 2^24 samples of normal input | -99.1, -94.8; drawn -79.9 to -94.8 |
 | `est_exact_tones`: fs/16, 3 fs/16, 5 fs/16 (default); 1 to 11 fs/32 (large) | -87.2, -84.1, -83.7 | not applicable | -87.5, -86.4, -84.6, -84.0, -82.7, -90.3 |
 | `est_odd_multiple_tones` (CI): the tones of the failing case near odd multiples of fs/(2 NUM_CH), 0.06192, 0.06347, 0.18854, 0.31194, 0.31196 and 0.188309 fs (default), 0.03067, 0.03222, 0.09479, 0.15569 and 0.15571 fs (large) | -92.7, -93.7, -83.1, -95.2, -91.0, -86.5 | not applicable | -97.3, -98.6, -88.9, -92.3, -93.5 |
 | `est_noise_steady` (CI): from the exact correction, noise fs/256 wide at 0.31218 fs and fs/512 wide at 0.18750 fs (default), fs/256 at 0.15593 fs and fs/512 at 0.28125 fs (large) | -90.9, -90.9 | not applicable | -97.1, -91.9 |
@@ -384,9 +384,11 @@ minutes on the default build beside other runs.
   its cycle limit was raised, alone at each build. Every other perf test
   passed. That was on release 1.1, and `make perf` was not run whole on this
   RTL. Of the perf tests run on it, `est_near_shared_tones` passes at the
-  default and large builds and fails at the small build (above), and
+  small build, and `est_odd_multiple_noise` and `est_noise_steady_narrow`
+  at the default and large builds fail as listed. The previous release
+  passed `est_near_shared_tones` at the default and large builds and failed
   `est_grid_wide` at the small build and `hold_all` at the default and large
-  builds fail as listed.
+  builds as listed.
 - Layout (`make pnr UNIT=<unit>`, default build, WC and BC). The reset is
   timed in every step with the SDC's input delays, and `make pnr` also
   reports the worst slack of the paths from `i_rst_n` on the routed
