@@ -230,42 +230,43 @@ it, so the `tic_stats` figure includes its estimator modules. The reset
 paths run through the fanout buffers that ABC places in each unit, without
 wires, so the two `i_rst_n` rows are estimates, and `make pnr` gives the
 reset's figures of a laid-out unit. The table gives the default build of
-the previous release (`make synth-set-8-12-15`), before the capture offset,
-the beat and the qualifier's hold, which were not synthesized whole; the
-last column gives release 1.1 for comparison. The largest build was not
-synthesized again; at release 1.1 it had 739,577 cells with every slack
-positive.
+this RTL (`make synth-set-8-12-15`, run by `make gates`), and the last
+column the release before the previous one, before the capture offset, the
+beat, the qualifier's hold and this release's steadiness and step tests.
+The largest build was not synthesized again; at release 1.1 it had 739,577
+cells with every slack positive.
 
-| Module | Cells | Setup slack | Cells at release 1.1 |
+| Module | Cells | Setup slack | Cells two releases before |
 |---|---|---|---|
 | `tic_ingest` | 36,689 | +1,410.3 ps | 36,689 |
 | `tic_diff` | 82,357 | +1,492.3 ps | 82,357 |
-| `tic_stats` | 76,131 | +1,110.8 ps | 75,989 |
-| `tic_est_ctrl` (in `tic_stats`) | 67,121 | +1,110.8 ps | 67,178 |
-| `tic_est_fft` (in `tic_stats`) | 45,866 | +1,179.3 ps | 22,077 |
-| `tic_est_xspec` (in `tic_stats`) | 118,347 | +1,398.4 ps | 154,253 |
-| `tic_est_weight` (in `tic_stats`) | 15,037 | +1,785.1 ps | 4,046 |
-| `tic_qual` | 18,086 | +1,494.1 ps | 18,086 |
-| `tic_qual_sub` (in `tic_qual`) | 14,193 | | 13,564 |
-| `tic_loop` | 49,291 | +1,139.5 ps | 49,326 |
-| `tic_coef` | 8,469 | +1,707.1 ps | 8,469 |
-| `tic_regs` | 8,124 | +1,094.1 ps | 8,292 |
+| `tic_stats` | 76,654 | +819.4 ps | 76,131 |
+| `tic_est_ctrl` (in `tic_stats`) | 86,257 | +819.4 ps | 67,121 |
+| `tic_est_fft` (in `tic_stats`) | 45,817 | +1,310.7 ps | 45,866 |
+| `tic_est_xspec` (in `tic_stats`) | 139,340 | +1,323.0 ps | 118,347 |
+| `tic_est_weight` (in `tic_stats`) | 20,081 | +1,575.3 ps | 15,037 |
+| `tic_qual` | 18,086 | +1,039.1 ps | 18,086 |
+| `tic_qual_sub` (in `tic_qual`) | 26,967 | | 14,193 |
+| `tic_loop` | 77,016 | +986.9 ps | 49,291 |
+| `tic_coef` | 8,469 | +1,703.3 ps | 8,469 |
+| `tic_regs` | 8,124 | +1,094.1 ps | 8,124 |
 | `tic_top` | 21 | | 21 |
-| whole block | 539,732 | | 540,347 |
+| whole block | 625,878 | | 539,732 |
 | inputs to outputs | | +259.8 ps | |
-| `i_rst_n` to registers and macros | | +1,491.5 ps | |
-| `i_rst_n` to outputs | | +874.3 ps | |
+| `i_rst_n` to registers and macros | | +1,039.1 ps | |
+| `i_rst_n` to outputs | | +870.4 ps | |
 
 The default build has six `fakeram7_64x256`: one in `tic_est_fft` (capture
 and FFT working memory), three in `tic_est_xspec` (the two spectrum buffers
 and the weights) and two for `P` in `tic_est_weight`. Every slack is
-positive. `tic_est_xspec` keeps 6,698 flip-flops, most of them in the
-pipelines of its pair lanes, which with their multipliers now dominate it.
-The transform doubled in size for its second butterfly and `tic_est_weight`
-nearly quadrupled for its four dividers. The worst path of `tic_coef` starts
-at `i_rst_n` and that of `tic_regs` at the APB inputs, and their
-register-to-register slack is +2,480.6 and +2,043.8 ps. Yosys took 51
-minutes on the default build beside other runs.
+positive, the worst register path at +819.4 ps in `tic_est_ctrl`. The growth
+over the two releases lies in the units that took the capture offset, the
+beat, the qualifier's hold, the steadiness test and the step tests:
+`tic_loop` (+27,725 cells), `tic_est_xspec` (+20,993), `tic_est_ctrl`
+(+19,136), `tic_qual_sub` (+12,774) and `tic_est_weight` (+5,044). The worst
+path of `tic_coef` starts at `i_rst_n` and that of `tic_regs` at the APB
+inputs, and their register-to-register slack is +2,480.6 and +2,043.8 ps.
+Yosys took 30 minutes on the default build beside three layout runs.
 
 ## Known issues
 
