@@ -853,12 +853,21 @@ double random_centre(Bench& tb, bool* alternating) {
   return static_cast<double>(1 + tb.rng()() % (NUM_CH / 2 - 1)) / NUM_CH;
 }
 
+// a steady tone d fs to a random side of centre, with noise, at a random amplitude and phase
+void steady_tone(Bench& tb, Source& s, double centre, double d, double lowest, double span) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  s.freq = centre + ((tb.rng()() & 1) ? d : -d);
+  s.amplitude = 32768.0 * (lowest + span * unit(tb.rng()));
+  s.phase = phase(tb.rng());
+  s.sigma = 16.0;
+}
+
 // steady tones at k fs / NUM_CH plus or minus d, and at NUM_CH 4 at odd multiples of fs/8,
 // in the blind band, at its edge and outside it, default thresholds
 bool tone_edge(Bench& tb) {
   tb.begin("tone_edge");
   std::uniform_real_distribution<double> unit(0.0, 1.0);
-  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
   constexpr int kSubs = 48;
   long inner = 0;
   long outer = 0;
@@ -882,10 +891,7 @@ bool tone_edge(Bench& tb) {
     if (kind == 1) d = kGatedWhole - 0.0001 + (kGatedNowhere - kGatedWhole + 0.0002) * unit(tb.rng());
     if (kind == 2) d = kGatedNowhere + 0.0001 + 0.0012 * unit(tb.rng());
     s = Source();
-    s.freq = centre + ((tb.rng()() & 1) ? d : -d);
-    s.amplitude = 32768.0 * (0.25 + 0.64 * unit(tb.rng()));
-    s.phase = phase(tb.rng());
-    s.sigma = 16.0;
+    steady_tone(tb, s, centre, d, 0.25, 0.64);
 
     // without a gap the change from the tone before may meet a step test and start a hold
     const size_t first = tb.subs().size();
@@ -913,8 +919,6 @@ bool tone_edge(Bench& tb) {
 // at NUM_CH 8, near fs/4 and fs/8 at NUM_CH 4, near fs/16 at NUM_CH 16
 bool step_band_edge(Bench& tb) {
   tb.begin("step_band_edge");
-  std::uniform_real_distribution<double> unit(0.0, 1.0);
-  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
   constexpr int kSubs = 48;
   const double inside = kGatedWhole - 0.0001;
   const double outside = kGatedNowhere + 0.0001;
@@ -933,10 +937,7 @@ bool step_band_edge(Bench& tb) {
     const bool alternating = kAltTest && tone % 4 >= 2;
     const double centre = alternating ? 0.125 : (NUM_CH == 16 ? 1.0 / 16 : 0.25);
     const double d = in ? inside : outside;
-    s.freq = centre + ((tb.rng()() & 1) ? d : -d);
-    s.amplitude = 32768.0 * (0.25 + 0.64 * unit(tb.rng()));
-    s.phase = phase(tb.rng());
-    s.sigma = 16.0;
+    steady_tone(tb, s, centre, d, 0.25, 0.64);
 
     const size_t first = tb.subs().size();
     tb.run(kSubs * kSubWords);
@@ -958,7 +959,6 @@ bool step_band_edge(Bench& tb) {
 bool step_offsets(Bench& tb) {
   tb.begin("step_offsets");
   std::uniform_real_distribution<double> unit(0.0, 1.0);
-  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
   std::uniform_real_distribution<double> offset(-4096.0, 4096.0);
   constexpr int kSubs = 48;
   long inner = 0;
@@ -975,10 +975,7 @@ bool step_offsets(Bench& tb) {
     const double centre = random_centre(tb, &alternating);
     const double d = in ? 0.0040 + (kGatedWhole - 0.0002 - 0.0040) * unit(tb.rng())
                         : kGatedNowhere + 0.0001 + 0.0005 * unit(tb.rng());
-    s.freq = centre + ((tb.rng()() & 1) ? d : -d);
-    s.amplitude = 32768.0 * (0.7 + 0.15 * unit(tb.rng()));
-    s.phase = phase(tb.rng());
-    s.sigma = 16.0;
+    steady_tone(tb, s, centre, d, 0.7, 0.15);
     for (int c = 0; c < NUM_CH; ++c) s.offset[c] = offset(tb.rng());
 
     const size_t first = tb.subs().size();
@@ -1008,7 +1005,6 @@ bool step_offsets(Bench& tb) {
 bool step_invalid(Bench& tb) {
   tb.begin("step_invalid");
   std::uniform_real_distribution<double> unit(0.0, 1.0);
-  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
   start_after_random_delay(tb);
   while (!tb.next_is_sub_first()) tb.step();
   for (int tone = 0; tone < 12; ++tone) {
@@ -1019,10 +1015,7 @@ bool step_invalid(Bench& tb) {
     bool alternating = false;
     const double centre = random_centre(tb, &alternating);
     const double d = 0.0040 + 0.0004 * unit(tb.rng());
-    s.freq = centre + ((tb.rng()() & 1) ? d : -d);
-    s.amplitude = 32768.0 * (0.25 + 0.64 * unit(tb.rng()));
-    s.phase = phase(tb.rng());
-    s.sigma = 16.0;
+    steady_tone(tb, s, centre, d, 0.25, 0.64);
     for (int sub = 0; sub < 48; ++sub) {
       const int invalid_at =
           tb.rng()() % 4 == 0 ? static_cast<int>(tb.rng()() % kSubWords) : kSubWords;
