@@ -55,6 +55,12 @@ ifeq ($(SYN_UNIT),tic_est_ctrl)
   export TIC_CTS_BUFFER_PERCENT = 60
 endif
 
+# the incremental repair of global routing in tic_est_xspec had not finished after three
+# hours, so it is skipped and the routed unit is timed at both corners as every other
+ifeq ($(SYN_UNIT),tic_est_xspec)
+  export SKIP_INCREMENTAL_REPAIR = 1
+endif
+
 # the window table of tic_est_fft (512 x 15 bits) is a constant, but the flow
 # counts it as a memory and stops above 4,096 bits
 ifneq ($(filter $(SYN_UNIT),tic_stats tic_est_fft),)
