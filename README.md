@@ -139,7 +139,7 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | the tests not limited to a CI build, at the nine sets of the sweep, release 1.1 (not run on this release) | 56 of 56 at each set | all pass | `make sweep` |
 | RTL line and branch coverage, three CI builds | 98.3% and 97.6% (with the equalizer's, 98.5% and 97.6% of rtl/) | 90% | `make coverage` |
 | cover points of the test plan | 59 of 59 hit | all | `make coverage` |
-| synthesized default build in Icarus from unknown state | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles, in 85 minutes beside other runs | both checks pass | `make gates` |
+| synthesized default build in Icarus from unknown state | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles on this RTL, in about 2.5 hours with the synthesis beside three layout runs | both checks pass | `make gates` |
 | planted faults (deliberate test bugs on copies) | 55 killed, 1 proven equivalent, **3 waived** of 59 (six rows drawn from the lines of the capture offset, the beat and the qualifier's hold, one of them waived as equivalent by reasoning) | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
 ### Use case 2 on the RTL
@@ -394,16 +394,17 @@ Yosys took 30 minutes on the default build beside three layout runs.
   timed in every step with the SDC's input delays, and `make pnr` also
   reports the worst slack of the paths from `i_rst_n` on the routed
   database with its extracted parasitics. The units below route with 0 DRC
-  errors and no negative slack. `tic_qual` and `tic_est_weight` changed in
-  this release and were laid out again on its RTL. The other rows are of the
-  previous release, and the RTL of those units is unchanged but for the new
-  types and tables of the packages, which they do not use.
+  errors and no negative slack. `tic_qual`, whose sub-block test changed in
+  this release, was laid out again on its RTL. `tic_est_weight` is of the
+  previous release and the other rows of earlier ones, and the RTL of those
+  units is unchanged but for the new types and tables of the packages,
+  which they do not use.
 
   | Unit | Nets | Setup / hold | From `i_rst_n`, WC setup / hold | BC setup / hold |
   |---|---|---|---|---|
   | `tic_coef` | 9,535 | +837.9 / +32.0 ps | +1,404.0 / +58.5 ps | +1,767.5 / +74.7 ps |
   | `tic_regs` | 12,423 | +25.4 / +45.1 ps | +741.5 / +111.5 ps | +983.7 / +110.3 ps |
-  | `tic_qual` | 36,148 | +881.4 / +21.4 ps | +1,672.7 / +51.4 ps | +1,895.0 / +64.5 ps |
+  | `tic_qual` | 47,835 | +470.5 / +19.1 ps | +1,013.1 / +107.9 ps | +1,604.5 / +81.4 ps |
   | `tic_ingest` | 38,707 | +847.2 / +34.5 ps | +1,734.4 / +92.4 ps | +1,946.8 / +74.6 ps |
   | `tic_diff` at (4, 12, 7) | 65,463 | +593.9 / +18.7 ps | +1,664.4 / +129.1 ps | +1,921.1 / +87.1 ps |
   | `tic_est_fft` | 46,167 | +969.0 / +23.9 ps | +1,949.6 / +114.8 ps | +2,068.1 / +83.9 ps |
@@ -414,29 +415,29 @@ Yosys took 30 minutes on the default build beside three layout runs.
   out only at (4, 12, 7) (`make pnr UNIT=tic_diff UNIT_PARAMS=4-12-7`).
   `tic_est_weight` is laid out at 30% core utilization (`syn/unit.mk`),
   because at 45% the detailed placement of global-route repair found no site
-  for four of its buffers (DPL-0036). The first layout of `tic_est_ctrl`, at
-  the previous release, stopped in the hold repair of the clock-tree step (RSZ-0060, the buffer limit, after
-  13,103 hold buffers), because every input that it registers with no logic
-  in between needs hold buffers against the SDC's minimum input delay of
-  120 ps. The repair now runs after the clock tree with a limit of 60% of the
-  instances (`syn/cts_repair.tcl`). At 45% utilization it inserted 21,172
-  hold buffers and detailed placement then found no site for them
-  (DPL-0036). At 25% it inserted 27,211, passed placement, and was still in
-  the congestion iterations of global routing after an hour when this
-  release was cut, so `tic_est_ctrl` has no layout. The first layout of
-  `tic_est_xspec` passed placement and the clock tree, and the incremental global routing of its repair had not finished after
-  three hours, so it has no layout either. The rest of `tic_stats` has never been laid out, because `tic_stats` whole
-  reached 19.7 GB in the detailed router at release 1.0. `tic_loop`, whose
-  solve changed, has no layout. At 45% utilization its detailed routing still
-  had 6,036 violations at 60% of its second pass after about two and a half
-  hours at the previous release. At 30% (`syn/unit.mk`) in this release it
-  reached 16.6 GB and 3,266 violations at 30% of its first pass after 12
-  minutes, and it was stopped there to leave memory for the other units. The
-  gate-level check (`make gates`) and the synthesis of the whole block were
-  not run on this RTL. Synthesized alone at 3.0 ns (the synthesis step of
-  `make pnr UNIT=tic_est_fft`) `tic_est_fft` has 45,575 cells and
-  +1,091.4 ps of setup slack at NUM_CH 8 and 46,360 cells and +1,209.7 ps
-  at NUM_CH 16, with one `fakeram7_64x256`.
+  for four of its buffers (DPL-0036). `tic_est_ctrl`, `tic_est_xspec`,
+  `tic_loop` and the rest of `tic_stats` have no layout. Every input that
+  `tic_est_ctrl` registers with no logic in between needs hold buffers
+  against the SDC's minimum input delay of 120 ps, and the repair runs after
+  the clock tree with a limit of 60% of the instances (`syn/cts_repair.tcl`).
+  At 45% utilization detailed placement found no site for its 21,172 hold
+  buffers (DPL-0036). At 25%, on this RTL, it inserted 30,007 hold buffers
+  for 2,769 endpoints, and global routing ended with congestion after 30
+  extra iterations (GRT-0116, overflow 158,343 at 23% total usage), as the
+  run of the previous release had been heading. `tic_est_xspec` now skips
+  the incremental repair of global routing (`syn/unit.mk`), which had not
+  finished after three hours, and global routing completes, but its
+  detailed router grew past the memory of this machine in its first pass
+  twice, and the kernel stopped it at 21.3 GB beside another layout and at
+  24.3 GB alone. `tic_loop`, whose solve changed, was stopped in global
+  routing on this RTL to leave memory for those; at 45% utilization its
+  detailed routing had 6,036 violations at 60% of its second pass after
+  about two and a half hours, and at 30% (`syn/unit.mk`) it reached 16.6 GB
+  and 3,266 violations at 30% of its first pass. `tic_stats` whole reached
+  19.7 GB in the detailed router at release 1.0. Synthesized alone at
+  3.0 ns (the synthesis step of `make pnr UNIT=tic_est_fft`) `tic_est_fft`
+  has 45,575 cells and +1,091.4 ps of setup slack at NUM_CH 8 and 46,360
+  cells and +1,209.7 ps at NUM_CH 16, with one `fakeram7_64x256`.
 - Noise that covers a multiple of fs/NUM_CH bounds any unbiased estimate of
   the offset line there at -69.2, -63.2 and -57.2 dBFS for bands fs/16,
   fs/64 and fs/256 wide after 2^24 samples, and the 7-tap differentiator
