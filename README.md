@@ -134,13 +134,13 @@ the noise from a cold start within 2^24 aggregate samples, then freeze, and
 | cycles: cross-spectral pass, NUM_CH 4, 8, 16 | 500, 480, 440 | 900 | `make -C dv/unit/est_xspec test` |
 | cycles: weight forming, NUM_CH 4, 8, 16 | 1,416, 1,340, 1,236 | `T_form` of the specification, exactly | `make -C dv/unit/est_weight test` |
 | cycles: loop run that ends an epoch, NUM_CH 4, 8, 16 | 265, 517, 1,213 | shortest window less its first block: 960, 1,920, 3,840 | `make -C dv/unit/loop_epoch test` |
-| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 8 min 27 s beside the CI tests and coverage, the others at most 1 min 49 s | all pass | `make formal` |
+| proofs of latency, spacing, swap (window starts cut) and register rules | 4 unbounded; swap_window 3 min 32 s beside the CI tests and coverage, the others at most 52 s | all pass | `make formal` |
 | the same and the swap proof on the uncut window counter | 5 unbounded; uncut swap 5 min 50 s | all pass | `make formal-full` |
 | the tests not limited to a CI build, at the nine sets of the sweep, release 1.1 (not run on this release) | 56 of 56 at each set | all pass | `make sweep` |
-| RTL line and branch coverage, three CI builds | 98.3% and 97.6% (with the equalizer's, 98.5% and 97.6% of rtl/) | 90% | `make coverage` |
+| RTL line and branch coverage, three CI builds | 98.3% and 97.6% (with the equalizer's, 98.5% and 97.7% of rtl/) | 90% | `make coverage` |
 | cover points of the test plan | 59 of 59 hit | all | `make coverage` |
 | synthesized default build in Icarus from unknown state | every control output known after the reset edge; 6,147 words and 511 APB transfers equal to the model over 6,450 cycles on this RTL, in about 2.5 hours with the synthesis beside three layout runs | both checks pass | `make gates` |
-| planted faults (deliberate test bugs on copies) | 55 killed, 1 proven equivalent, **3 waived** of 59 (six rows drawn from the lines of the capture offset, the beat and the qualifier's hold, one of them waived as equivalent by reasoning) | all killed or proven equivalent, at most 2 waived | `make mutants` |
+| planted faults (deliberate test bugs on copies) | 59 killed, 1 proven equivalent, **3 waived** of 63 (four rows on the steadiness test, the tq product and the step tests, all killed; M085, the count of the alternating test's hold, waived as equivalent by reasoning) | all killed or proven equivalent, at most 2 waived | `make mutants` |
 
 ### Use case 2 on the RTL
 
@@ -463,9 +463,8 @@ Yosys took 30 minutes on the default build beside three layout runs.
 - The differentiator ripple is 0.699% as half the peak-to-peak spread of
   H(w)/w. The peak relative error, which includes a constant gain error that
   the skew loop absorbs, is 0.701%.
-- `.ci/run` took 61 minutes on a clean clone with an empty HOME, beside
-  three layout runs, against an aim of about half an hour (26 minutes beside
-  two layouts at the previous release). Mutant M085 (the count of the
+- `.ci/run` took 23 minutes on a clean clone with an empty HOME, with no
+  layout beside it, against an aim of about half an hour. Mutant M085 (the count of the
   alternating test's hold) is waived, not proven: counting up from 32 in
   six bits reaches 0 after the same 32 steps as counting down, but
   `mutants.py equiv` did not finish in 20 minutes, and the unit bench of
